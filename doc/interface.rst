@@ -1,0 +1,634 @@
+Sunrise-NPU interface specification
+===================================
+
+This note specifies everything that is seen at the block's ports: the
+registers, the descriptor rings, the program and op formats, the element
+formats, the exact arithmetic of every op, the error codes, and the outcome
+wherever two requests meet on one address or resource. A model written from
+this note alone must match the block bit for bit in memory, in the
+scratchpad, in the registers and in the status words.
+
+The package ``snr_pkg`` (``rtl/common/snr_pkg.sv``) holds the same formats as
+packed structs. The register offsets are repeated for software in
+``sw/snr_npu_regs.h``.
+
+Builds
+------
+
+Both builds share every format in this note. They differ only in the
+parameters of ``snr_npu_top``.
+
+========================  ==============  ==============
+parameter                 large           small
+========================  ==============  ==============
+``ARRAY``                 32              8
+``SPAD_BYTES``            2,097,152       262,144
+``VEC_LANES``             16              4
+scratchpad lines          32,768          4,096
+========================  ==============  ==============
+
+Ports
+-----
+
+================  ======  ===================================================
+port              dir     meaning
+================  ======  ===================================================
+``clk``           in      the only clock, 320 MHz target
+``rst_n``         in      active-low reset, asynchronous assert, and the
+                          ARESETn of both AXI interfaces
+``s_axil_*``      sub     AXI4-Lite, 12-bit address, 32-bit data, registers
+``m_axi_*``       man     AXI4, 40-bit address, 128-bit data, 4-bit ID
+``irq``           out     level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+================  ======  ===================================================
+
+The AXI4 manager issues only INCR bursts of 16-byte beats (``AxSIZE`` = 4)
+with at most 16 beats, never crossing a 4 KB boundary. Every read uses
+``ARID`` 0 and every write ``AWID`` 0, so responses return in order.
+``AxLOCK`` is 0, ``AxCACHE`` is 4'b0011, ``AxPROT`` and ``AxQOS`` are 0.
+Read and write channels are not ordered against each other by the block. At
+most 16 read bursts and 16 write bursts are outstanding. ``WSTRB`` marks the
+bytes of a partial beat.
+
+Reset
+-----
+
+There is one clock and one reset. While ``rst_n`` is low no port accepts a
+transfer (``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready`` and every
+``m_axi_*valid`` are low) and ``irq`` is low. Reset clears every register,
+both rings (head and tail 0), both job contexts, the tensor table (every
+entry invalid, committed and dirty bits 0), the table valid bits of the
+vector unit and the statistics. Scratchpad contents are not reset. The
+memory and interconnect on the AXI side are reset with the block, so no
+transaction survives a reset. An access in the first cycle after ``rst_n``
+rises is served normally; the internal reset synchronizer adds two cycles
+during which ``*ready`` stays low.
+
+Registers
+---------
+
+All registers are 32 bits wide. A write with partial ``WSTRB`` updates only
+the enabled bytes. A read or write of an unlisted offset returns ``SLVERR``
+(reads return 0) and has no effect.
+
+==========  ==================  ======  ==============================================
+offset      name                access  fields
+==========  ==================  ======  ==============================================
+0x000       ``ID``              RO      0x534E5231
+0x004       ``BUILD``           RO      [7:0] ARRAY, [15:8] VEC_LANES,
+                                        [23:16] log2 of scratchpad lines
+0x010       ``IRQ_STATUS``      W1C     [0] inference done, [1] training committed,
+                                        [2] training ended uncommitted, [3] error
+0x014       ``IRQ_ENABLE``      RW      [3:0] as ``IRQ_STATUS``
+0x018       ``ABORT``           WO      write 1 to [0] to abort the training job
+0x01C       ``STATE``           RO      [0] training job active, [1] training
+                                        preempted, [2] inference job active,
+                                        [3] commit in progress, [4] abort pending
+0x020       ``ERR_INFO``        RO/W1C  [7:0] code, [8] class, [31:16] op index of
+                                        the last error; any write clears it
+0x040       ``TRAIN_RING_BASE_LO``  RW  ring base [31:6], bits [5:0] read 0
+0x044       ``TRAIN_RING_BASE_HI``  RW  [7:0] ring base [39:32]
+0x048       ``TRAIN_RING_SIZE``     RW  [3:0] log2 of the slot count, 0 to 12
+0x04C       ``TRAIN_RING_TAIL``     RW  doorbell, index and wrap bit
+0x050       ``TRAIN_RING_HEAD``     RO  index and wrap bit
+0x060-070   ``INFER_RING_*``    as above for the inference ring
+0x080       ``CFG_LR``          RW      shadow learning rate, Q16.16
+0x084       ``CFG_MU``          RW      shadow momentum, Q16.16
+0x088       ``CFG_GSCALE``      RW      shadow gradient scale, Q16.16
+0x08C       ``CFG_TWIN_BASE``   RW      shadow training window, first line
+0x090       ``CFG_TWIN_LIMIT``  RW      shadow training window, one past the last line
+0x094       ``INF_WIN_BASE``    RW      inference window, first line
+0x098       ``INF_WIN_LIMIT``   RW      inference window, one past the last line
+0x0A0-0B0   ``ACT_*``           RO      active copies of 0x080 to 0x090, same order
+0x0C0       ``TT_INDEX``        RW      [5:0] entry to program
+0x0C4       ``TT_BASE0_LO``     RW      region 0 base [31:0], bits [5:0] must be 0
+0x0C8       ``TT_BASE0_HI``     RW      [7:0] region 0 base [39:32]
+0x0CC       ``TT_BASE1_LO``     RW      region 1 base [31:0]
+0x0D0       ``TT_BASE1_HI``     RW      [7:0] region 1 base [39:32]
+0x0D4       ``TT_SIZE``         RW      region size in bytes
+0x0D8       ``TT_CMD``          WO      [1:0] kind (0 invalid, 1 scratch,
+                                        2 versioned): program entry ``TT_INDEX``
+0x0DC       ``TT_STATUS``       RO      [1:0] result of the last command
+                                        (0 ok, 1 overlap, 2 busy, 3 bad), [31] pending
+0x0E0       ``TT_COMMITTED_LO`` RO      committed bits of entries 31..0
+0x0E4       ``TT_COMMITTED_HI`` RO      committed bits of entries 63..32
+0x0E8       ``TT_DIRTY_LO``     RO      dirty bits of entries 31..0
+0x0EC       ``TT_DIRTY_HI``     RO      dirty bits of entries 63..32
+0x100       ``LOSS_LO``         RO      loss register [31:0]
+0x104       ``LOSS_HI``         RO      loss register [63:32]
+0x108       ``NORM_LO``         RO      gradient norm register [31:0]
+0x10C       ``NORM_HI``         RO      gradient norm register [63:32]
+0x110       ``STEP_FLAGS``      RO      [0] step invalid, [1] loss saturated,
+                                        [2] norm saturated, [3] training write
+                                        error, [4] training read error, [5]
+                                        inference write error, [6] inference read error
+0x114       ``TABLE_STATUS``    RO      3 bits per class c and table t at bit
+                                        3*(4c+t): {active bank, bank 1 valid,
+                                        bank 0 valid}
+0x200-257   statistics          RO      64-bit counters, low word first, below
+0x2FC       ``STATS_CLEAR``     WO      any write clears every counter
+==========  ==================  ======  ==============================================
+
+Statistics counters, each a LO/HI pair: 0x200 cycles, 0x208 DMA busy
+cycles, 0x210 GEMM busy cycles, 0x218 vector busy cycles, 0x220 optimizer
+busy cycles, 0x228 MAC-active cycles (cycles in which the array multiplies
+a streamed activation row), 0x230 GEMM output tiles written, 0x238
+preemptions, 0x240 commits, 0x248 discards (including aborts), 0x250 DMA
+bytes moved on data ops. The low word of a pair is latched with the high
+word when the low word is read, so a LO then HI read pair is consistent.
+
+Class numbering is 0 for training and 1 for inference everywhere.
+
+The tensor table fields (``TT_BASE*``, ``TT_SIZE``) are staging registers.
+A write to ``TT_CMD`` programs entry ``TT_INDEX`` from them and resets its
+committed and dirty bits to 0. The result is ``busy`` while any job is
+active, ``bad`` if a base is not 64-byte aligned or the size is 0 or not a
+multiple of 64, and ``overlap`` if a region of the new entry overlaps a
+region of another valid entry or either ring. Kind 0 always succeeds unless
+busy. Regions of one versioned entry must not overlap each other either.
+
+Rings and descriptors
+---------------------
+
+Each class has one ring of ``2^s`` descriptor slots of 64 bytes at its
+base. Head and tail are ``s+1``-bit values: the low ``s`` bits index a slot
+and bit ``s`` is the wrap bit. The ring is empty when head equals tail and
+holds ``(tail - head) mod 2^(s+1)`` jobs. A tail write that would make that
+count exceed ``2^s`` is ignored. A write to a ring's base or size takes
+effect only while that ring is empty and no job of its class is active; it
+then also sets head and tail to 0. Otherwise it is ignored.
+
+A descriptor is copied whole into the job context when its job starts, so
+the host may rewrite any slot the head has passed.
+
+=========  ======  ================  =========================================
+bytes      type    field             meaning
+=========  ======  ================  =========================================
+0..3       u32     ``prog_line``     scratchpad line of op 0
+4..5       u16     ``preload_ops``   op lines to preload, 0 for none
+6..7       u16     ``flags``         [0] raise the completion interrupt
+8..15      u64     ``preload_addr``  memory address of the program image,
+                                     64-byte aligned
+16..47     u32[8]  ``args``          initial argument registers 0..7
+48..55     u64     ``user``          not read or written by the block
+56..59     u32     ``status``        written by the block at completion
+60..63     u32     reserved
+=========  ======  ================  =========================================
+
+The status word holds [3:0] outcome, [4] step invalid, [5] write error, [6]
+read error, [7] loss saturated, [15:8] error code and [31:16] the op index
+of the error (0xFFFF when there is none). Outcomes: 1 done, 2 committed, 3
+discarded, 4 aborted, 5 error. Flag bits [6:4] report the job's class
+flags and [7] the loss flag as they stand when the job ends.
+
+Job flow
+--------
+
+A job of a class starts when its ring is not empty, no job of that class is
+active, and (for training) no commit is in progress. The descriptor at the
+head is fetched. If ``preload_ops`` is not 0 the program image is copied
+from ``preload_addr`` to scratchpad lines ``prog_line`` to
+``prog_line + preload_ops - 1``. Those lines must lie inside the class window
+or the job ends with ``ERR_PRELOAD`` before anything is written.
+
+When a training job starts, the shadow configuration set is copied to the
+active set, the loss and norm registers and the step flags are cleared,
+the training class's sticky DMA error flags are cleared, both loop counters
+are cleared and the argument registers are loaded from the descriptor. When
+an inference job starts, the inference window registers are taken, the
+inference class's sticky DMA error flags are cleared, and the version
+table pins the committed bit of every entry. From then until it ends every
+read of that job resolves through the pin.
+
+A job ends at ``END``, at ``COMMIT`` (training), at an error, or at an
+abort (training). Before it ends, every unit running an op of its class has
+responded and the class's outstanding AXI writes have all been answered.
+The status word is then written to the descriptor's bytes 56..59, and only
+after that write is answered is the head advanced and the interrupt cause
+set. Causes: bit 0 for any inference job end when the descriptor's flag
+bit 0 is set, bit 1 for a committed training job with the flag, bit 2 for
+a training job ending done, discarded or aborted with the flag, and bit 3
+for every job that ends in error whatever its flag. A training job that
+reaches ``END`` discards any dirty entries and ends done.
+
+Preemption
+----------
+
+An inference job starts while a training job runs. From that cycle no
+training op issues, and every unit running a training op is stopped at its
+next work-unit boundary. The training job's stopped ops are reissued from
+their recorded start index when the inference ring is empty and no
+inference job is active, and fetch then continues. No finished work unit is
+redone. A commit in progress (drain and flip) is not preempted. An inference
+job that becomes ready during it starts after the flip or discard.
+
+Work units are one GEMM output tile, one vector row, one optimizer line
+group and one DMA burst that ends at a scratchpad line boundary or a row end.
+
+Programs
+--------
+
+A program is a sequence of 64-byte op lines in scratchpad. Op ``i`` is at
+line ``prog_line + i``. Every op line starts with the same four bytes.
+
+=====  ==============  ===================================================
+byte   field           meaning
+=====  ==============  ===================================================
+0      ``opcode``      0x01 END, 0x02 LOOP, 0x03 COMMIT, 0x10 DMA,
+                       0x20 GEMM, 0x30 VEC, 0x40 OPT; any other value is
+                       ``ERR_BAD_OP``
+1      ``wait_mask``   bit 0 DMA, 1 GEMM, 2 vector, 3 optimizer
+2      ``flags``       [0] GRAD, [1] BCAST1, [2] BCAST2, [3] CAUSAL,
+                       [4] FIRST
+3      ``subop``       op-specific
+=====  ==============  ===================================================
+
+Ops issue in program order. An op issues only when every earlier op of
+the same class sent to each unit in its wait mask has completed. A DMA
+store completes only when its last write response has arrived. Ops of one
+class on one unit run in the order issued. The block does not check
+scratchpad hazards between units, so a program must set the wait bits that
+its data flow needs, including the DMA bit ahead of a DMA load that reads
+back memory written by an earlier store. ``COMMIT`` waits for every earlier
+op whatever its mask.
+
+A scratchpad tensor reference (``ref``) is 8 bytes: ``line`` (u32, line of
+row 0), ``pitch`` (u16, lines from one row to the next), ``fmt`` (u8,
+0 INT8, 1 INT16, 2 INT32) and ``frac`` (u8, binary point, or the INT8 shift
+of a GEMM operand). Row ``r`` starts at line ``line + r * pitch`` and element
+``c`` of the row is at byte ``c * size`` counted from the start of that line,
+running across as many lines as the row needs. Elements are little-endian
+two's complement.
+
+Before an op touches memory or scratchpad, every line it reads or writes
+(rows times lines per row, through the pitch) must lie inside its class
+window ``[base, limit)``, or the op fails with ``ERR_WINDOW``. A reserved
+field that is not zero is ignored.
+
+END and COMMIT have no fields. ``COMMIT`` in an inference program fails
+with ``ERR_CLASS``.
+
+LOOP
+~~~~
+
+=========  =====  ===========  =================================================
+bytes      type   field        meaning
+=========  =====  ===========  =================================================
+3          u8     ``subop``    [0] selects loop counter 0 or 1
+4..5       u16    ``target``   op index of the first op of the body
+6..7       u16    ``count``    times the body runs, 1 or more
+16..47     i32[8] ``step``     added to argument register i each time
+=========  =====  ===========  =================================================
+
+When a LOOP op is reached, ``step[i]`` is added to ``arg[i]`` for every i
+(wrapping 32-bit). Then, if counter L is idle, it is loaded with
+``count - 1`` and marked busy. If the counter is 0 it is marked idle and
+execution falls through, otherwise it is decremented and execution continues
+at ``target``. A count of 0 is ``ERR_BAD_OP``. Loop ops do not wait on units.
+
+DMA
+~~~
+
+=========  =====  ================  ===================================================
+bytes      type   field             meaning
+=========  =====  ================  ===================================================
+3          u8     ``subop``         0 load (memory to scratchpad), 1 store
+4          u8     ``mflags``        [0] through a tensor entry, [1] add an argument
+5          u8     ``entry``         tensor entry, 0 to 63
+6          u8     ``arg``           argument register, 0 to 7
+8..15      u64    ``mem_offset``    offset into the entry, or the address
+16..19     u32    ``mem_pitch``     bytes between memory rows, multiple of 16
+20..23     u32    ``row_bytes``     bytes per row, 1 to 65,535
+24..25     u16    ``rows``          rows, 1 or more
+26..27     u16    ``spad_pitch``    lines between scratchpad rows
+28..31     u32    ``spad_line``     scratchpad line of row 0
+=========  =====  ================  ===================================================
+
+The effective offset is ``mem_offset`` plus the sign-extended argument
+register when ``mflags[1]`` is set. It must be a multiple of 16 or the op
+fails with ``ERR_BAD_OP``. The footprint is ``[off, off + (rows - 1) *
+mem_pitch + row_bytes)``. With ``mflags[0]`` set the address is the resolved
+base of the entry plus the offset, and the footprint must end within the
+entry size (``ERR_BOUNDS``). A store must go through an entry
+(``ERR_BAD_OP`` otherwise). A load without an entry uses the offset as an
+absolute address, and fails with ``ERR_ABS_READ`` if its footprint overlaps
+either region of any versioned entry.
+
+A load copies row ``r``, bytes ``[0, row_bytes)`` at memory address
+``addr + r * mem_pitch``, to the scratchpad lines from ``spad_line + r *
+spad_pitch`` on, and writes the rest of the row's last line as zero. A store
+copies the same bytes from scratchpad to memory. A read error response
+fails the op with ``ERR_RD_RESP``. A write error response fails the op with
+``ERR_WR_RESP`` if the op has not yet completed. Every read and write burst
+carries its job class, and any error response sets that class's sticky
+read or write error flag. A job whose class flag is set when it ends ends in
+error with that code, and a training step with either flag set is never
+committed.
+
+GEMM
+~~~~
+
+=========  =====  ================  ===================================================
+bytes      type   field             meaning
+=========  =====  ================  ===================================================
+3          u8     ``subop``         mode: 0 A x B, 1 A^T x B, 2 A x B^T
+4..5       u16    ``m``             rows of the result, 1 or more
+6..7       u16    ``n``             columns of the result, 1 or more
+8..9       u16    ``k``             inner dimension, 1 or more
+10..11     i16    ``m0``            requantization multiplier
+12         u8     ``out_fmt``       0 INT8, 1 INT16, 2 INT32
+13         u8     ``out_shift``     0 to 63
+16..23     ref    ``a``             INT8 or INT16, ``frac`` is the INT8 shift
+24..31     ref    ``b``             INT8 or INT16, ``frac`` is the INT8 shift
+32..39     ref    ``c``             result, ``fmt`` must equal ``out_fmt``
+=========  =====  ================  ===================================================
+
+A stored operand element is widened to 16 bits: INT8 is sign-extended and
+shifted left by its ``frac`` (0 to 8), INT16 is taken as it is and its
+``frac`` must be 0. With ``A'`` and ``B'`` the stored matrices:
+
+* A x B: ``a(m,k) = A'[m][k]``, ``b(k,n) = B'[k][n]``
+* A^T x B: ``a(m,k) = A'[k][m]``, ``b(k,n) = B'[k][n]``
+* A x B^T: ``a(m,k) = A'[m][k]``, ``b(k,n) = B'[n][k]``
+
+``acc(m,n) = sum over k of a(m,k) * b(k,n)``, exact in 48 bits, and
+``C[m][n] = sat_out(rnd(acc * m0, out_shift))``. Any saturation sets the
+op's ``sat`` result. Rows ``m`` and columns ``n`` of ``C`` outside the
+result are never written, and bytes of a written line past column ``n - 1``
+keep their old value. Output tiles are ``ARRAY x ARRAY``, numbered row of
+tiles first: tile ``t`` covers rows from ``(t / nt) * ARRAY`` and columns
+from ``(t mod nt) * ARRAY`` with ``nt = ceil(n / ARRAY)``.
+
+Vector
+~~~~~~
+
+=========  =====  ==========  =======================================================
+bytes      type   field       meaning
+=========  =====  ==========  =======================================================
+3          u8     ``subop``   function, table below
+4..5       u16    ``rows``    rows, 1 or more
+6..7       u16    ``cols``    elements per row, 1 or more
+8..55      ref[6] ``r0..r5``  operands, per function
+56..59     i32    ``c0``      constant
+60..63     i32    ``c1``      constant
+=========  =====  ==========  =======================================================
+
+With BCAST1 (or BCAST2) set, ``r1`` (or ``r2``) is one row used for every
+row. LayerNorm's ``gamma`` and ``beta`` are always one row. Each output row
+is written as whole lines, with the bytes past the row end set to zero.
+
+=====  ===========  ==================  ==================  ========================
+code   function     reads               writes              constants
+=====  ===========  ==================  ==================  ========================
+0      add          r0 x, r1 y          r3 x + y
+1      sub          r0 x, r1 y          r3 x - y
+2      mul          r0 x, r1 y          r3 x * y
+3      scale        r0 x                r3 x * c0           c0 Q16.16
+4      convert      r0 x                r3 x
+5      softmax fwd  r0 s                r3 a                c1 causal offset
+6      softmax bwd  r0 a, r1 da         r3 ds               c1 causal offset
+7      LN fwd       r0 x, r1 gamma,     r3 y, r4 xhat,      c0 eps, c1 1/cols
+                    r2 beta             r5 rstd
+8      LN bwd       r0 dy, r1 gamma,    r3 dx               c1 1/cols
+                    r2 xhat, r4 rstd
+9      GELU         r0 x                r3 gelu, r4 gelu'
+10     MSE          r0 x, r1 t          r3 dx               c0 k
+11     table load   r0 image            function table      c0 table id
+=====  ===========  ==================  ==================  ========================
+
+The optimizer and MSE functions are training-only (``ERR_CLASS`` in an
+inference program). Rows are the work units. Row ``r`` of a stopped op is
+either fully written or not written at all.
+
+Optimizer
+~~~~~~~~~
+
+=========  =====  ==========  ===================================================
+bytes      type   field       meaning
+=========  =====  ==========  ===================================================
+3          u8     ``subop``   0 accumulate, 1 update
+4..7       u32    ``count``   elements, 1 or more
+8..55      ref[6] ``r0..r5``  operands (only ``line`` and ``frac`` are used)
+=========  =====  ==========  ===================================================
+
+Operands are flat arrays from their ``line``. Accumulate reads the INT32
+gradient ``r0`` and the INT32 accumulator ``r1``, and writes ``r1``. Update
+reads the INT32 accumulated gradient ``r0`` (binary point ``r0.frac``), the
+Q16.16 master ``r1`` and the Q16.16 momentum ``r2``, and writes the new
+master to ``r3``, the new momentum to ``r4`` and the INT16 working copy,
+binary point ``r5.frac``, to ``r5``. A line group is 32 elements. Elements
+past ``count`` are not written. Both functions fail with ``ERR_CLASS`` in an
+inference program.
+
+Element formats and rounding
+----------------------------
+
+One rounding rule is used everywhere: ``rnd(x, s) = x`` when ``s = 0``, and
+``floor((x + 2^(s-1)) / 2^s)`` otherwise, on exact integers (round to
+nearest, ties toward plus infinity). ``sat_w(x)`` clamps to the signed
+``w``-bit range, and ``sat_out`` to INT8, INT16 or INT32 by format. Every
+clamp that changes a value is a saturation.
+
+The vector unit and the optimizer compute on Q16.16 values (signed 32-bit,
+16 fraction bits). ``mulq(a, b) = sat_32(rnd(a * b, 16))``.
+
+Loading element ``e`` of format ``fmt`` and binary point ``f``:
+``x = sat_32(e * 2^(16 - f))`` when ``f <= 16``, else ``x = rnd(e, f - 16)``.
+Storing ``x`` with format ``fmt`` and binary point ``f``:
+``sat_out(x * 2^(f - 16))`` when ``f >= 16``, else
+``sat_out(rnd(x, 16 - f))``.
+
+Function tables
+---------------
+
+A table image starts on a scratchpad line with a header line, followed by
+entry lines.
+
+=======  =====  ================================================
+bytes    type   field
+=======  =====  ================================================
+0..3     u32    magic 0x54424C53
+4        u8     table id: 0 exp, 1 reciprocal, 2 rsqrt, 3 GELU
+5        u8     ``n``, entries, 1 to 64
+6        u8     ``s``, segment width is ``2^s`` in Q16.16 units, 0 to 24
+7        u8     policy below the range: 0 clamp, 1 zero, 2 identity
+8        u8     policy above the range
+12..15   i32    ``x0``, input of entry 0, Q16.16
+=======  =====  ================================================
+
+Entry ``i`` holds ``v_i`` and ``d_i`` (i32 each, 8 bytes, 8 per line) for exp,
+reciprocal and rsqrt, and ``v_i, d_i, w_i, e_i`` (16 bytes, 4 per line) for
+GELU, where ``w`` and ``e`` give the derivative. An image with another magic,
+another id than ``c0``, ``n`` of 0 or over 64, ``s`` over 24 or a policy
+over 2 fails the load with ``ERR_BAD_TABLE``.
+
+Lookup of ``x``: ``u = x - x0`` (exact), ``i = floor(u / 2^s)``,
+``f = u - i * 2^s``. For ``0 <= i < n`` the value is
+``sat_32(v_i + rnd(d_i * f, s))``, and the GELU derivative is
+``sat_32(w_i + rnd(e_i * f, s))``. For ``i < 0`` the lower policy applies
+and for ``i >= n`` the upper one: clamp gives ``v_0`` (``w_0``) below and
+``sat_32(v_{n-1} + d_{n-1})`` (``sat_32(w_{n-1} + e_{n-1})``) above, zero
+gives 0, identity gives ``x`` for values and 65,536 for the derivative.
+
+Each class has its own two banks of every table. A load by a class writes
+its shadow bank, marks it valid and makes it the active bank for every
+later op of that class. A load that fails leaves the shadow bank invalid
+and the active bank unchanged. An op latches the active bank of each table
+it uses when it starts and keeps it to its end, also across a stop and
+resume, so a load never changes an op already started. An op whose active
+bank of a needed table is not valid fails with ``ERR_NO_TABLE``. Softmax
+forward needs exp and reciprocal, LayerNorm forward needs rsqrt, and GELU
+needs GELU.
+
+Vector functions
+----------------
+
+In every function, elements are loaded to Q16.16 as above and results are
+stored with the output reference's format. ``x_j`` is element ``j`` of the
+current row. Row sums are exact.
+
+Add, sub, mul, scale, convert:
+``sat_32(x + y)``, ``sat_32(x - y)``, ``mulq(x, y)``, ``mulq(x, c0)``, ``x``.
+
+MSE: ``d_j = sat_32(x_j - t_j)``, ``dx_j = mulq(d_j, c0)``, and ``d_j^2`` is
+added to the 64-bit unsigned loss register, which saturates at
+``2^64 - 1`` and sets the loss flag.
+
+GELU: ``gelu_j`` and ``gelu'_j`` are the GELU table's value and derivative
+at ``x_j``.
+
+Softmax forward. Element ``j`` of row ``r`` is valid when CAUSAL is clear,
+or when ``j <= r + c1`` (``c1`` signed). Invalid elements are written as 0
+and are not read. Over the valid elements: ``m = max x_j``,
+``e_j = exp(sat_32(x_j - m))`` from the exp table, and ``S = sum e_j``. If
+``S <= 0`` the row is written as zeros. Otherwise ``p`` is the index of the
+most significant 1 of ``S``, ``q = floor(S * 2^(16 - p))`` (so
+``2^16 <= q < 2^17``), ``r = recip(q)`` from the reciprocal table, and
+``a_j = sat_32(rnd(e_j * r, p))``. A row with no valid element is written as
+zeros.
+
+Softmax backward, with the same validity: ``g_j = rnd(a_j * da_j, 16)``,
+``G = sat_32(sum g_j)``, ``ds_j = mulq(a_j, sat_32(da_j - G))``, invalid
+elements written as 0.
+
+LayerNorm forward. ``c1`` is ``round(2^31 / cols)`` as an unsigned number.
+``mean = sat_32(rnd(sum x_j * c1, 31))``, except that a row whose elements
+are all equal has ``mean = x_0``. ``d_j = sat_32(x_j - mean)``,
+``V = sum rnd(d_j^2, 16)``, ``var = sat_32(rnd(min(V, 2^47 - 1) * c1, 31))``,
+``v = sat_32(var + c0)``. If ``v <= 0`` the op fails with ``ERR_BAD_OP``.
+With ``p`` the index of the most significant 1 of ``v`` and ``h =
+floor((p - 16) / 2)``, the normalized input is ``q = floor(v * 2^(-2h))``
+(so ``2^16 <= q < 2^18``) and ``t = rsqrt(q)`` from the rsqrt table. Then
+``rstd = rnd(t, h)`` when ``h >= 0`` and ``sat_32(t * 2^(-h))`` otherwise,
+``xhat_j = sat_32(rnd(d_j * t, 16 + h))`` and
+``y_j = sat_32(mulq(gamma_j, xhat_j) + beta_j)``. ``rstd`` is written as
+element 0 of line ``r5.line + r * r5.pitch`` with the rest of the line zero.
+
+LayerNorm backward. ``rstd`` is element 0 of line ``r4.line + r * r4.pitch``.
+``g_j = mulq(dy_j, gamma_j)``, ``A = sum g_j``,
+``B = sum rnd(g_j * xhat_j, 16)``, ``m1 = sat_32(rnd(A * c1, 31))``,
+``m2 = sat_32(rnd(sat_48(B) * c1, 31))``,
+``dx_j = mulq(rstd, sat_32(sat_32(g_j - m1) - mulq(xhat_j, m2)))``.
+
+Any saturation in a vector function sets the op's ``sat`` result.
+
+Optimizer arithmetic
+--------------------
+
+Accumulate: ``acc = g`` with FIRST set, else ``acc = sat_32(acc + g)``.
+
+Update, with ``lr``, ``mu`` and ``scale`` from the active configuration
+set and ``f = r0.frac``:
+
+* ``gs = sat_32(rnd(g * scale, f))``
+* ``v' = sat_32(mulq(mu, v) + gs)``
+* ``w' = sat_32(w - mulq(lr, v'))``
+* ``wc = sat_16(rnd(w', 16 - r5.frac))`` (``r5.frac`` at most 16)
+* the norm register (64-bit unsigned) gains ``gs^2`` and saturates at
+  ``2^64 - 1``
+
+Any saturation in the optimizer sets the step-invalid flag of the training
+job. In a GEMM or vector op with the GRAD flag in a training job, a
+saturation also sets it. Commit discards a step whose flag is set.
+
+Tensor version table
+--------------------
+
+Each of the 64 entries is invalid, scratch or versioned. A scratch entry has
+one region at base 0 that every access uses. A versioned entry has two
+regions, a committed bit and a dirty bit. Resolution of an access through
+an entry:
+
+===========  ==========  =================================================
+class        access      region
+===========  ==========  =================================================
+training     read        committed
+training     write       not committed, and the dirty bit is set
+inference    read        the pinned version
+inference    write       fails with ``ERR_VER_WRITE``
+===========  ==========  =================================================
+
+An access through an invalid entry fails with ``ERR_ENTRY``.
+
+COMMIT waits for every earlier training op and for every outstanding
+training write response. Then, in one cycle, if the step-invalid flag and
+both training error flags are clear and no abort is pending, the committed
+bit of every dirty entry flips; otherwise nothing flips. Every dirty bit is
+cleared either way, and the job ends committed or discarded.
+
+Aborts and errors
+-----------------
+
+A write of 1 to ``ABORT`` while a training job is active sets the abort
+pending flag. If it is seen before the flip cycle of a commit, the step is
+discarded: every unit running a training op is stopped, the job waits until
+they have responded and the training writes have drained, clears the dirty
+bits and ends aborted. An abort written in or after the flip cycle finds the
+step committed and has no effect. A preempted training job is aborted
+without being resumed. An abort with no training job active is ignored.
+
+An error in a training op ends the training job in error the same way,
+discarding its step. An error in an inference op ends that job in error and
+leaves the training context unchanged. ``ERR_INFO`` captures the class, code
+and op index of the most recent error.
+
+Error codes
+-----------
+
+=====  ==================  ===============================================
+code   name                cause
+=====  ==================  ===============================================
+0x01   ``ERR_BAD_OP``      unknown opcode, field out of range
+0x02   ``ERR_WINDOW``      scratchpad line outside the class window
+0x03   ``ERR_ENTRY``       tensor entry invalid or of the wrong kind
+0x04   ``ERR_BOUNDS``      footprint past the entry size
+0x05   ``ERR_VER_WRITE``   inference write to a versioned entry
+0x06   ``ERR_ABS_READ``    absolute read overlapping a versioned region
+0x07   ``ERR_RD_RESP``     AXI read error response
+0x08   ``ERR_WR_RESP``     AXI write error response
+0x09   ``ERR_NO_TABLE``    function table never loaded
+0x0A   ``ERR_BAD_TABLE``   table image header invalid
+0x0B   ``ERR_CLASS``       op not allowed in this class
+0x0C   ``ERR_PRELOAD``     program preload outside the class window
+0x0D   ``ERR_DESC``        descriptor fetch or status write failed
+=====  ==================  ===============================================
+
+Where requests meet
+-------------------
+
+* Scratchpad banks. Each bank serves one request a cycle, round-robin
+  among requesters. A write granted in an earlier cycle is seen by every
+  later read. The order between requests of different ports in the same
+  cycle is free, and programs must not depend on it.
+* Doorbell against completion. A tail write and a head update in the same
+  cycle both take effect. The job count is computed from the new values.
+* Abort against commit. An abort written before the flip cycle wins and the
+  step is discarded. An abort written in or after it has no effect.
+* Inference start against commit. An inference job whose descriptor arrives
+  during the drain or the flip starts after the flip or discard, so its pin
+  holds only old or only new versions.
+* Table load against an op in flight. The op keeps the bank it latched. A
+  load by the other class never touches this class's banks.
+* Register write against a step boundary. A write to the shadow
+  configuration set takes effect when the next training job starts. A write
+  in the cycle in which a training job starts is seen by that job.
+* Reset. Everything in flight is dropped. Scratchpad contents are kept.
