@@ -68,7 +68,11 @@ Registers
 
 All registers are 32 bits wide. A write with partial ``WSTRB`` updates only
 the enabled bytes. A read or write of an unlisted offset returns ``SLVERR``
-(reads return 0) and has no effect.
+(reads return 0) and has no effect. A write to a read-only register and a
+read of a write-only one answer ``OKAY`` with no effect and 0. Register
+fields not listed read 0, address bits [1:0] are ignored, and the window
+registers and the low base words keep all 32 bits. A ring size above 12 is
+ignored, and tail bits above bit ``s`` are dropped.
 
 ==========  ==================  ======  ==============================================
 offset      name                access  fields
@@ -132,8 +136,9 @@ Statistics counters, each a LO/HI pair: 0x200 cycles, 0x208 DMA busy
 cycles, 0x210 GEMM busy cycles, 0x218 vector busy cycles, 0x220 optimizer
 busy cycles, 0x228 MAC-active cycles (cycles in which the array multiplies
 a streamed activation row), 0x230 GEMM output tiles written, 0x238
-preemptions, 0x240 commits, 0x248 discards (including aborts), 0x250 DMA
-bytes moved on data ops. The low word of a pair is latched with the high
+preemptions, 0x240 commits, 0x248 discards (training jobs that end
+discarded, aborted or in error), 0x250 DMA bytes moved on data ops (row bytes
+of every row moved). The low word of a pair is latched with the high
 word when the low word is read, so a LO then HI read pair is consistent.
 
 Class numbering is 0 for training and 1 for inference everywhere.
@@ -144,7 +149,9 @@ committed and dirty bits to 0. The result is ``busy`` while any job is
 active, ``bad`` if a base is not 64-byte aligned or the size is 0 or not a
 multiple of 64, and ``overlap`` if a region of the new entry overlaps a
 region of another valid entry or either ring. Kind 0 always succeeds unless
-busy. Regions of one versioned entry must not overlap each other either.
+busy. Regions of one versioned entry must not overlap each other either. Kind 3
+is ``bad``. A command that fails leaves the entry unchanged. Only base 0 is
+checked for a scratch entry.
 
 Rings and descriptors
 ---------------------
@@ -177,8 +184,10 @@ bytes      type    field             meaning
 The status word holds [3:0] outcome, [4] step invalid, [5] write error, [6]
 read error, [7] loss saturated, [15:8] error code and [31:16] the op index
 of the error (0xFFFF when there is none). Outcomes: 1 done, 2 committed, 3
-discarded, 4 aborted, 5 error. Flag bits [6:4] report the job's class
-flags and [7] the loss flag as they stand when the job ends.
+discarded, 4 aborted, 5 error. Flag bits [6:5] report the job's class
+error flags as they stand when the job ends. Bits [4] (step invalid) and [7]
+(loss saturated) are reported for training jobs and are 0 for inference
+jobs.
 
 Job flow
 --------
@@ -195,12 +204,21 @@ active set, the loss and norm registers and the step flags are cleared,
 the training class's sticky DMA error flags are cleared, both loop counters
 are cleared and the argument registers are loaded from the descriptor. When
 an inference job starts, the inference window registers are taken, the
-inference class's sticky DMA error flags are cleared, and the version
+inference class's sticky DMA error flags and both of its loop counters are
+cleared, its argument registers are loaded from the descriptor, and the version
 table pins the committed bit of every entry. From then until it ends every
 read of that job resolves through the pin.
 
 A job ends at ``END``, at ``COMMIT`` (training), at an error, or at an
-abort (training). Before it ends, every unit running an op of its class has
+abort (training). A job that reaches ``END`` or ``COMMIT`` with one of its
+class's DMA error flags set ends in error with ``ERR_RD_RESP`` or
+``ERR_WR_RESP`` (read first) and the op index of that ``END`` or ``COMMIT``.
+
+A descriptor fetch that gets an error response ends the job in error with
+``ERR_DESC`` and op index 0xFFFF, and a preload that gets one ends it with
+``ERR_RD_RESP`` and op index 0xFFFF. A status write that gets an error
+response leaves the outcome as it was, sets ``ERR_INFO`` to ``ERR_DESC``,
+raises interrupt cause 3 and still advances the head. Before it ends, every unit running an op of its class has
 responded and the class's outstanding AXI writes have all been answered.
 The status word is then written to the descriptor's bytes 56..59, and only
 after that write is answered is the head advanced and the interrupt cause
@@ -261,8 +279,15 @@ two's complement.
 
 Before an op touches memory or scratchpad, every line it reads or writes
 (rows times lines per row, through the pitch) must lie inside its class
-window ``[base, limit)``, or the op fails with ``ERR_WINDOW``. A reserved
-field that is not zero is ignored.
+window ``[base, limit)`` and below the scratchpad size, or the op fails with
+``ERR_WINDOW``. A reserved field that is not zero is ignored. An op line
+fetched from outside the class window ends the job with ``ERR_WINDOW``.
+
+An op is checked in this order, and the first failure is the one reported:
+class, fields (``ERR_BAD_OP``), window, tensor entry resolution
+(``ERR_ENTRY``, ``ERR_VER_WRITE``, ``ERR_BOUNDS``, ``ERR_ABS_READ``), function
+tables (``ERR_NO_TABLE``). A field that the op does not use (``entry`` without
+``mflags[0]``, ``arg`` without ``mflags[1]``) is not checked.
 
 END and COMMIT have no fields. ``COMMIT`` in an inference program fails
 with ``ERR_CLASS``.
@@ -395,6 +420,13 @@ code   function     reads               writes              constants
 11     table load   r0 image            function table      c0 table id
 =====  ===========  ==================  ==================  ========================
 
+``rows`` and ``cols`` must be at least 1 for every function except table
+load, which ignores them. A table load with ``c0`` above 3 is
+``ERR_BAD_OP``. It checks the header line against the window first, then the
+header, then the entry lines, and any failure leaves the shadow bank
+invalid. After reset bank 0 of every table is active and invalid, so the
+first load writes bank 1.
+
 The optimizer and MSE functions are training-only (``ERR_CLASS`` in an
 inference program). Rows are the work units. Row ``r`` of a stopped op is
 either fully written or not written at all.
@@ -415,7 +447,7 @@ gradient ``r0`` and the INT32 accumulator ``r1``, and writes ``r1``. Update
 reads the INT32 accumulated gradient ``r0`` (binary point ``r0.frac``), the
 Q16.16 master ``r1`` and the Q16.16 momentum ``r2``, and writes the new
 master to ``r3``, the new momentum to ``r4`` and the INT16 working copy,
-binary point ``r5.frac``, to ``r5``. A line group is 32 elements. Elements
+binary point ``r5.frac`` (at most 16, else ``ERR_BAD_OP``), to ``r5``. A line group is 32 elements. Elements
 past ``count`` are not written. Both functions fail with ``ERR_CLASS`` in an
 inference program.
 
@@ -529,7 +561,10 @@ LayerNorm backward. ``rstd`` is element 0 of line ``r4.line + r * r4.pitch``.
 ``m2 = sat_32(rnd(sat_48(B) * c1, 31))``,
 ``dx_j = mulq(rstd, sat_32(sat_32(g_j - m1) - mulq(xhat_j, m2)))``.
 
-Any saturation in a vector function sets the op's ``sat`` result.
+Any saturation in a vector function sets the op's ``sat`` result. This
+includes the loss register saturating and the ``2^47 - 1`` clamp of
+LayerNorm, but not a table's clamp policy. The all-equal LayerNorm rule
+compares the loaded Q16.16 values.
 
 Optimizer arithmetic
 --------------------
