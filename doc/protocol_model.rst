@@ -1,0 +1,313 @@
+Protocol models
+===============
+
+The commit, abort, pin and preemption protocol is model-checked in two
+small Murphi models under ``dv/murphi``. They were written from the plan
+and the interface specification, before the command processor, the tensor
+version table and the DMA were built, and they do not read any RTL.
+
+* ``commit_protocol.m`` is a message model of the command processor, the
+  version table, the DMA write path, memory and the host. A message that
+  its receiver does not expect in its current state is an error.
+* ``sequencer_pipeline.m`` is a cycle-by-cycle model of the sequencer and
+  two execution units (DMA and GEMM) with every table that the sequencer
+  reads and writes: the per-class scoreboards, the stopped-op records, the
+  unit holding registers and the per-class DMA counters and sticky flags.
+
+Both run with rumur. ``make model`` calls ``make -C dv/murphi run``, which
+generates each verifier into the build folder, compiles it with
+``cc -O2 -mcx16``, runs it with two threads and fails on any error, on an
+unreached cover, on a liveness violation or on a run longer than five
+minutes. Idle fields (empty channel slots, free holding registers, invalid
+records) are undefined so that they do not multiply the state count.
+
+Commit protocol model
+---------------------
+
+The model has two versioned tensors, each with two regions, and memory that
+stores in every region the number of the step whose write landed last, or a
+mark for a failed write. Two training jobs run one step each. Step 1 writes
+both tensors and step 2 writes only tensor 0, so a stray dirty bit would
+publish a tensor that the step never wrote. One inference job reads both
+tensors through its pin and writes one output block.
+
+Channels are in order, as the single AXI ID per direction makes them:
+
+* write requests with their data (shadow stores, the inference output and
+  status words),
+* write responses, OKAY or SLVERR, arriving any time after the write has
+  landed,
+* read requests and read data.
+
+Reads and writes are not ordered against each other. The host rings both
+doorbells, writes ``ABORT`` (at most twice) and reads the status word of
+each job once the head has passed it. Up to two faults are injected in any
+mix of SLVERR responses, read errors, training op errors and invalid steps.
+
+Checks:
+
+* every committed region holds the data of the step that committed it, in
+  every state, so an aborted or discarded step changes no committed region,
+* at the flip, every dirty tensor's shadow region holds this step's data
+  and no write of the step failed,
+* every inference read returns the data that was committed when the job
+  pinned, so no job reads a mix of versions,
+* a status word is written before the head passes it, and holds the job's
+  outcome and its own write-error flag,
+* every job writes exactly one status, and from every state all rung jobs
+  can still end (liveness).
+
+Left out: descriptor fetch and preload, ring wrap, reads by training jobs,
+more than one inference job, status-write errors (``ERR_DESC``), unit
+execution (a store op is one burst issued in one step), and table
+programming.
+
+Sequencer pipeline model
+------------------------
+
+One rule is one clock cycle. Every decision reads the state at the start
+of the cycle and writes the next state, so the only same-cycle paths are
+the op and response handshakes between the sequencer and a unit. The
+environment chooses in each cycle whether the oldest write lands (OKAY or
+SLVERR), whether the oldest read returns (OKAY or error), whether an
+inference doorbell or an abort arrives, and whether a stopped DMA issues one
+extra alignment burst before it answers.
+
+================  ==========================================================
+job               program
+================  ==========================================================
+training (x2)     load A (2 bursts); GEMM (2 tiles, waits DMA); prefetch
+                  load C (1 burst, runs under the GEMM); store to the
+                  shadow region (2 bursts, waits GEMM); commit
+inference (x2)    load B; GEMM (waits DMA); store O to a scratch entry
+                  (waits GEMM); reload O (waits DMA); end
+================  ==========================================================
+
+Each run has at most two error responses and one abort. The sequencer
+issues at most one op a cycle into an idle unit. An inference
+job starts the cycle after its doorbell unless a commit is in its drain or
+flip cycle. From then on training units get ``stop``. The DMA answers at
+the next burst boundary and the GEMM after the tile in flight. A stopped
+training op leaves its class's scoreboard and its unit and start index go
+into the training record. Training resumes when no inference job is queued
+or active, and the records are reissued before fetch continues. Scratchpad
+lines and memory blocks hold the number of the job that wrote them, and
+every work unit (burst or tile) is counted when it is done.
+
+Checks:
+
+* a unit reads only lines written by the current job (GEMM input, store
+  source, reload data),
+* no work unit is done twice, and a job that ends done or committed did
+  every work unit exactly once,
+* a job ends only when no unit holds one of its ops and its class has no
+  read or write burst in flight, and no dirty bit is left set after the
+  step ends,
+* the committed region never changes between flips,
+* a head passes a status word only after it is written,
+* a job ends in error or is discarded only for its own faults, and a job
+  with a fault never ends done or committed,
+* from every state both jobs of each class can still end (liveness), which
+  covers the deadlock of the design review where an inference GEMM waits on
+  its DMA while a training DMA op is stopped.
+
+Covers confirm that the runs reach both units holding stopped training ops,
+a training load stopped with bursts in flight, an inference GEMM waiting on
+its DMA while a training DMA op is stopped, a training read error landing
+while the DMA runs an inference op, an abort of a preempted training job,
+an inference doorbell in the flip cycle, a reissued op stopped again, and a
+second step committing after preemption.
+
+Left out: the vector unit and the optimizer (their op port and work-unit
+rules are those of the GEMM), op queues deeper than one op per unit, loops,
+burst splitting, GEMM and vector errors, status-write errors, op fetch
+latency, and scratchpad arbitration (a line write is visible in the next
+cycle). A write lands and is answered in the same step, because the model
+only needs the order of the landing against reads. The pin is checked in
+the commit protocol model and is not repeated here.
+
+Results
+-------
+
+Measured by ``make model`` on the development machine (two verifier
+threads). The verifier time is the one rumur reports. Generating and
+compiling the twelve verifiers takes most of the two minutes that the whole
+target runs.
+
+======================  =========  ============  ========
+model                   states     rules fired   verifier
+======================  =========  ============  ========
+``commit_protocol``     406,069    1,247,139     4 s
+``sequencer_pipeline``  232,667    463,658       17 s
+======================  =========  ============  ========
+
+Both models pass every invariant, cover and liveness property. Each broken
+variant below fails on the check named, and the Makefile runs it as an
+expected failure so that the checks are known to be able to fail.
+
+Decisions the models forced
+---------------------------
+
+We had to decide the following to make the models close. The interface
+specification already states some of them. The others are listed at the
+end as gaps.
+
+* The pin copies the committed bits in the cycle the inference job starts,
+  and a job does not start in the commit drain or the flip cycle, so the
+  pin holds the bits after the flip or discard. Either rule alone keeps
+  inference reads unmixed, because no training op issues while an inference
+  job is active, so no flip can happen under a running job. We checked this
+  by running the model once with each rule removed (these runs are not part
+  of ``make model``). We keep both.
+* A doorbell or an abort is a register write and acts from the next cycle.
+  A commit can therefore issue in the cycle of an inference doorbell, and
+  the inference job then waits for the flip.
+* A DMA store completes for wait masks only after its last write response.
+  With that rule every training write has its response before ``COMMIT``
+  issues, so the commit drain is always empty in the pipeline model. We
+  keep the drain as a guard.
+* A DMA load completes when its class has no read burst in flight, which
+  includes bursts issued before a stop. A load reissued with its start at
+  the burst count issues nothing and completes when those reads have
+  landed.
+* Outstanding traffic is not a boundary. A DMA that has issued every burst
+  of a stopped op answers ``stop`` at once with the burst count as its next
+  index.
+* An aborted or failed job ends only when no unit holds one of its ops and
+  its class has no read and no write in flight. Only then are the dirty
+  bits cleared and the status written.
+* Read bursts carry their class, and each class has its own sticky
+  read-error flag. A read error on a burst of a stopped training op that
+  lands while the DMA runs an inference op sets only the training flag. The
+  command processor then ends the training job in error without resuming
+  it, as it does for an abort.
+* A read error ends its job at once. A write error only sets the class flag,
+  so a training step runs to ``COMMIT`` and is discarded there, and an
+  inference job runs to ``END`` and ends in error.
+* The first cause of a training job's end wins. An abort seen after an error
+  has started the teardown leaves the outcome error, and an error after an
+  abort leaves it aborted. An abort seen in the drain outranks an invalid
+  step, so the outcome is aborted.
+* The sticky flags of a class are cleared when its next job starts. This is
+  safe only because a job ends with no traffic of its class in flight.
+* The head and the interrupt follow the response of the status write.
+* The scoreboards count per class, and a stopped op leaves its class's
+  count until it is reissued.
+
+Broken variants and the tests they give
+---------------------------------------
+
+Each counterexample below should become a directed top-level test. The
+memory model of the harness must be able to hold a chosen response back,
+serve reads ahead of earlier writes, and inject an error on a chosen burst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 22 48
+
+   * - variant
+     - change
+     - check that trips
+     - directed test
+   * - commit 1
+     - the flip does not wait for the training write responses
+     - commit published a region with a missing or failed write
+     - Hold back the response of the last shadow store past ``COMMIT``.
+       ``TT_COMMITTED`` must not change before that response, and the
+       committed region must then hold the new data.
+   * - commit 2
+     - an inference job starts in the drain and resolves reads through
+       the live committed bits
+     - inference read a mix of tensor versions
+     - Ring the inference doorbell while step 2's commit drains (hold its
+       last response). The job must read only old or only new versions of
+       both tensors, and ``STATE`` must show it starting after the flip.
+   * - commit 3
+     - head and interrupt move when the status write is sent
+     - head passed a training status word that is not written
+     - End a training job in error and hold back the status write
+       response. ``TRAIN_RING_HEAD`` and ``irq`` must not move before it.
+   * - commit 4
+     - an aborted or failed step ends before its writes drain
+     - training status write-error bit differs from its own write responses
+     - Fail step 1 while its shadow store is in flight and return SLVERR
+       late, with step 2 queued. Step 1's status must carry the write error
+       and step 2 must commit with a clean status.
+   * - pipeline 1
+     - a store completes when its last burst is sent
+     - reload overtook the earlier store to the same memory
+     - An inference program stores to a scratch entry and reloads it with
+       the DMA wait bit. Hold the write response and let the read pass the
+       write. The reload must return the stored data.
+   * - pipeline 2
+     - a job ends as soon as its abort or error is seen
+     - a job ends only when its memory traffic has drained
+     - Abort one cycle after the first training read burst is sent, with
+       read data held back. The status write must follow the last read
+       data.
+   * - pipeline 3
+     - a read error is charged to the op that the DMA holds now
+     - a job ends in error or is discarded only for its own faults
+     - Preempt a training load with bursts in flight, then return an error
+       on one of them while the DMA runs the inference load. The inference
+       job must end done, and the training job must end in error with
+       class 0 in ``ERR_INFO``, without resuming.
+   * - pipeline 4
+     - head and interrupt move when the status write is sent
+     - head passes a status word only after it is written
+     - As commit 3, for an aborted job.
+   * - pipeline 5
+     - one scoreboard for both classes, and a stopped op stays counted
+     - liveness: every job ends with a status
+     - The design review test: an inference job arrives while a training
+       DMA runs under a GEMM, and its GEMM waits on its own DMA. Both jobs
+       must end.
+   * - pipeline 6
+     - a job ends when its units have answered and its writes have drained,
+       with reads still in flight
+     - a job ends only when its memory traffic has drained
+     - Abort step 1 while a training read burst is held back, with step 2
+       queued, then return an error on that burst. Step 1 must end aborted
+       only after the burst, and step 2 must commit. With the rule broken,
+       step 2 ends in error for step 1's burst and the late data lands in
+       the training window after step 2 has loaded it.
+
+Cases from the second plan review
+---------------------------------
+
+====  ==========================================================  ===============
+case  failing case                                                shown by
+====  ==========================================================  ===============
+1     a DMA read overtakes an earlier DMA write to the same       pipeline 1
+      memory when a store completes before its write responses
+2     an aborted or failed job ends while its units run or its    pipeline 2 and
+      memory traffic is in flight                                 6, commit 4
+3     a read error on a preempted training burst arrives after    pipeline 3
+      the DMA has switched to an inference op
+6     the head and the interrupt reach the host before the        commit 3,
+      status write has its response                               pipeline 4
+====  ==========================================================  ===============
+
+Case 2 shows first as the ownership check. In a one-off run with that check
+removed (not part of ``make model``), variants 2 and 6 go on to the damage
+itself: the late read error of an aborted step lands after the next step
+has cleared its flags, and that step ends in error for a fault that was not
+its own.
+
+Gaps in the interface specification
+-----------------------------------
+
+* The sections Job flow and Aborts and errors end a job when its units
+  have responded and its writes have drained. It must also wait for the
+  class's read bursts, because a stopped DMA answers with reads in flight
+  (pipeline 6).
+* When a DMA load completes is not stated. It should complete when every
+  read burst of its class has landed, including bursts issued before a stop.
+* A read error on a burst of a stopped training op is not covered. It should
+  set the training read-error flag, end the training job in error without
+  resuming it, and report the op that issued the burst in ``ERR_INFO``.
+* Whether a write error ends a job at once or only at ``END`` or ``COMMIT``
+  is not stated. The models assume the latter, with the outcome error for
+  an inference job and discarded for a training step.
+* Which cause wins when an abort and an error both end a training job is not
+  stated. The models keep the first one seen.

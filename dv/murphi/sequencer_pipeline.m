@@ -1,0 +1,839 @@
+-- CONFIGURATION
+const
+  STEPS : 2;   -- training jobs
+  INFERS : 2;  -- inference jobs
+  FAULTS : 2;  -- read or write error responses per run
+  ABORTS : 1;
+  RQ : 4;      -- read bursts in flight
+  WQ : 5;      -- write bursts and status writes in flight
+  BUG : 0;     -- 0 is the design; 1 to 6 select a broken variant
+
+-- TYPES
+type
+  class_t : enum { TRAIN, INFER };
+  unit_t : enum { DMA, GEMM };
+  job_t : 0..2;  -- 0 before the first job
+  op_t : 0..4;
+  work_t : 0..2;
+  idx_t : 0..1;
+  region_t : 0..1;
+  kind_t : enum { K_LOAD, K_STORE, K_GEMM, K_COMMIT, K_END };
+  outcome_t : enum { OUT_NONE, OUT_DONE, OUT_COMMITTED, OUT_DISCARDED, OUT_ABORTED, OUT_ERROR };
+  rsp_t : enum { RSP_NONE, RSP_DONE, RSP_STOPPED, RSP_ERROR };
+  tstate_t : enum { T_RUN, T_DRAIN, T_TEARDOWN, T_STATUS, T_DONE };
+  istate_t : enum { I_NONE, I_QUEUED, I_RUN, I_ENDING, I_STATUS, I_DONE };
+  wkind_t : enum { W_DATA, W_STATUS };
+
+  -- content of a scratchpad line or memory block: the job that wrote it
+  data_t : record
+    job : job_t;
+    bad : boolean;
+  end;
+
+  -- op holding register of a unit
+  slot_t : record
+    busy : boolean;
+    cls : class_t;
+    op : op_t;
+    next : work_t;        -- first work unit not yet started
+    phase : boolean;      -- GEMM tile in progress
+    tail_used : boolean;  -- DMA alignment burst after stop
+    reissued : boolean;   -- ghost
+  end;
+
+  record_t : record
+    valid : boolean;
+    op : op_t;
+    start : work_t;
+  end;
+
+  rd_entry_t : record
+    cls : class_t;
+    job : job_t;
+    op : op_t;
+    idx : idx_t;
+  end;
+
+  wr_entry_t : record
+    kind : wkind_t;
+    cls : class_t;
+    job : job_t;
+    region : region_t;
+    idx : idx_t;
+    outcome : outcome_t;
+  end;
+
+  state_t : record
+    -- units
+    unit : array [unit_t] of slot_t;
+
+    -- sequencer tables
+    pc : array [class_t] of op_t;
+    outstanding : array [class_t] of array [unit_t] of 0..1;
+    stopped : array [unit_t] of record_t;  -- training context
+
+    -- job contexts
+    job : array [class_t] of job_t;
+    t_state : tstate_t;
+    i_state : istate_t;
+    abort_seen : boolean;
+    op_err : boolean;
+    head : array [class_t] of boolean;
+
+    -- DMA class counters and sticky flags
+    rd_pending : array [class_t] of 0..RQ;
+    wr_pending : array [class_t] of 0..WQ;
+    rd_err : array [class_t] of boolean;
+    wr_err : array [class_t] of boolean;
+
+    -- version table, one trainable tensor
+    committed : region_t;
+    dirty : boolean;
+
+    -- memory channels, each in order, with no order between them
+    rq : array [0..RQ - 1] of rd_entry_t;
+    rq_count : 0..RQ;
+    wq : array [0..WQ - 1] of wr_entry_t;
+    wq_count : 0..WQ;
+
+    -- scratchpad lines: training load, GEMM output and prefetch;
+    -- inference load, GEMM output and reload
+    t_sa : array [idx_t] of data_t;
+    t_sb : array [idx_t] of data_t;
+    t_sc : data_t;
+    i_sd : data_t;
+    i_se : data_t;
+    i_sf : data_t;
+
+    -- memory: tensor regions, inference output, status words
+    w_mem : array [region_t] of array [idx_t] of data_t;
+    o_mem : data_t;
+    status_mem : array [class_t] of outcome_t;
+
+    -- budgets
+    faults_left : 0..FAULTS;
+    aborts_left : 0..ABORTS;
+    infers_left : 0..INFERS;
+
+    -- ghost state for the checks
+    work : array [class_t] of array [op_t] of array [idx_t] of 0..2;
+    err_truth : array [class_t] of array [job_t] of boolean;
+    outcome : array [class_t] of outcome_t;
+    committed_data : data_t;
+    restopped : boolean;
+  end;
+
+var
+  st : state_t;
+
+-- PROGRAMS
+-- training: load A (2 bursts), GEMM (2 tiles, waits DMA), prefetch C
+-- (1 burst, runs under the GEMM), store to the shadow (2 bursts, waits
+-- GEMM), commit
+-- inference: load B, GEMM (waits DMA), store O (waits GEMM), reload O
+-- (waits DMA), end
+function op_kind(c : class_t; k : op_t) : kind_t;
+begin
+  if c = TRAIN then
+    switch k
+    case 0, 2: return K_LOAD;
+    case 1: return K_GEMM;
+    case 3: return K_STORE;
+    else return K_COMMIT;
+    endswitch;
+  else
+    switch k
+    case 0, 3: return K_LOAD;
+    case 1: return K_GEMM;
+    case 2: return K_STORE;
+    else return K_END;
+    endswitch;
+  endif;
+end;
+
+function op_unit(c : class_t; k : op_t) : unit_t;
+begin
+  return op_kind(c, k) = K_GEMM ? GEMM : DMA;
+end;
+
+function op_work(c : class_t; k : op_t) : work_t;
+begin
+  if k = 4 then
+    return 0;
+  endif;
+  if c = INFER | k = 2 then
+    return 1;
+  endif;
+  return 2;
+end;
+
+function op_waits(c : class_t; k : op_t; u : unit_t) : boolean;
+begin
+  if c = TRAIN then
+    return (k = 1 & u = DMA) | (k = 3 & u = GEMM);
+  else
+    return ((k = 1 | k = 3) & u = DMA) | (k = 2 & u = GEMM);
+  endif;
+end;
+
+function written(j : job_t) : data_t;
+var d : data_t;
+begin
+  d.job := j;
+  d.bad := false;
+  return d;
+end;
+
+function holds(d : data_t; j : job_t) : boolean;
+begin
+  return d.job = j & !d.bad;
+end;
+
+function empty() : data_t;
+begin
+  return written(0);
+end;
+
+-- SEQUENCER HELPERS
+-- Training runs only while no inference job is queued or running.
+function training_may_run(s : state_t) : boolean;
+begin
+  return s.i_state = I_NONE | s.i_state = I_DONE;
+end;
+
+function unit_stop(s : state_t; u : unit_t) : boolean;
+begin
+  if !s.unit[u].busy then
+    return false;
+  endif;
+  if s.unit[u].cls = TRAIN then
+    return !training_may_run(s) | (s.t_state != T_RUN & s.t_state != T_DRAIN);
+  else
+    return s.i_state != I_RUN;
+  endif;
+end;
+
+-- Wait masks count per class. A stopped op is not counted until it is
+-- reissued.
+function scoreboard_clear(s : state_t; c : class_t; u : unit_t) : boolean;
+begin
+  if BUG = 5 then
+    return s.outstanding[TRAIN][u] = 0 & s.outstanding[INFER][u] = 0;
+  endif;
+  return s.outstanding[c][u] = 0;
+end;
+
+function class_idle(s : state_t; c : class_t) : boolean;
+begin
+  return (forall u : unit_t do !(s.unit[u].busy & s.unit[u].cls = c) endforall)
+    & (s.rd_pending[c] = 0 | BUG = 6) & s.wr_pending[c] = 0;
+end;
+
+function job_ended(s : state_t; c : class_t) : boolean;
+begin
+  if c = TRAIN then
+    return s.t_state = T_STATUS | s.t_state = T_DONE;
+  else
+    return s.i_state = I_STATUS | s.i_state = I_DONE;
+  endif;
+end;
+
+function dma_needs_tail(s : state_t) : boolean;
+begin
+  return s.unit[DMA].busy & unit_stop(s, DMA) & !s.unit[DMA].tail_used
+    & s.unit[DMA].next != 0 & s.unit[DMA].next < op_work(s.unit[DMA].cls, s.unit[DMA].op);
+end;
+
+function all_done(s : state_t) : boolean;
+begin
+  return s.t_state = T_DONE & s.job[TRAIN] = STEPS & s.head[TRAIN]
+    & (s.i_state = I_NONE | (s.i_state = I_DONE & s.head[INFER]));
+end;
+
+procedure push_status(var n : state_t; c : class_t; outcome : outcome_t);
+var e : wr_entry_t;
+begin
+  assert n.wq_count < WQ "write channel overflow";
+  undefine e;
+  e.kind := W_STATUS;
+  e.cls := c;
+  e.job := n.job[c];
+  e.outcome := outcome;
+  n.wq[n.wq_count] := e;
+  n.wq_count := n.wq_count + 1;
+  n.outcome[c] := outcome;
+  if BUG = 4 then
+    n.head[c] := true;
+  endif;
+end;
+
+procedure free_slot(var n : state_t; u : unit_t);
+begin
+  undefine n.unit[u];
+  n.unit[u].busy := false;
+end;
+
+procedure clear_records(var n : state_t);
+begin
+  for v : unit_t do
+    undefine n.stopped[v];
+    n.stopped[v].valid := false;
+  endfor;
+end;
+
+procedure clear_work(var n : state_t; c : class_t);
+begin
+  for k : op_t do
+    for i : idx_t do
+      n.work[c][k][i] := 0;
+    endfor;
+  endfor;
+end;
+
+-- START STATE
+startstate
+begin
+  undefine st;
+  for u : unit_t do
+    st.unit[u].busy := false;
+    st.stopped[u].valid := false;
+    for c : class_t do
+      st.outstanding[c][u] := 0;
+    endfor;
+  endfor;
+  for c : class_t do
+    st.pc[c] := 0;
+    st.rd_pending[c] := 0;
+    st.wr_pending[c] := 0;
+    st.rd_err[c] := false;
+    st.wr_err[c] := false;
+    st.head[c] := false;
+    st.status_mem[c] := OUT_NONE;
+    st.outcome[c] := OUT_NONE;
+    for j : job_t do
+      st.err_truth[c][j] := false;
+    endfor;
+    clear_work(st, c);
+  endfor;
+  st.job[TRAIN] := 1;
+  st.job[INFER] := 0;
+  st.t_state := T_RUN;
+  st.i_state := I_NONE;
+  st.abort_seen := false;
+  st.op_err := false;
+  st.committed := 0;
+  st.dirty := false;
+  st.rq_count := 0;
+  st.wq_count := 0;
+  for i : idx_t do
+    st.t_sa[i] := empty();
+    st.t_sb[i] := empty();
+    for r : region_t do
+      st.w_mem[r][i] := empty();
+    endfor;
+  endfor;
+  st.t_sc := empty();
+  st.i_sd := empty();
+  st.i_se := empty();
+  st.i_sf := empty();
+  st.o_mem := empty();
+  st.committed_data := empty();
+  st.faults_left := FAULTS;
+  st.aborts_left := ABORTS;
+  st.infers_left := INFERS;
+  st.restopped := false;
+end;
+
+-- ONE CLOCK CYCLE
+-- Every decision reads the state at the start of the cycle (st) and writes
+-- the next state (n), so nothing passes between units inside a cycle
+-- except the op and response handshakes of the same edge.
+ruleset wr_ev : 0..2; rd_ev : 0..2; bell : boolean; abort : boolean; tail : boolean do
+rule "cycle"
+  (wr_ev = 0 | st.wq_count > 0)
+  & (rd_ev = 0 | st.rq_count > 0)
+  & (wr_ev != 2 | (st.faults_left > 0 & st.wq[0].kind = W_DATA))
+  & (rd_ev != 2 | (st.faults_left > 0 & wr_ev != 2))
+  & (!bell | (st.infers_left > 0 & (st.i_state = I_NONE | st.i_state = I_DONE)))
+  & (!abort | st.aborts_left > 0)
+  & (!tail | dma_needs_tail(st))
+==>
+var n : state_t;
+var we : wr_entry_t;
+var re : rd_entry_t;
+var rsp : array [unit_t] of rsp_t;
+var rsp_next : array [unit_t] of work_t;
+var slot : slot_t;
+var c : class_t;
+var charged : class_t;
+var kind : kind_t;
+var total : work_t;
+var stop : boolean;
+var done_ok : boolean;
+var issued : boolean;
+var u : unit_t;
+var k : op_t;
+var wait_ok : boolean;
+var reissue_open : boolean;
+var line : data_t;
+var re_new : rd_entry_t;
+var we_new : wr_entry_t;
+begin
+  n := st;
+  for v : unit_t do
+    rsp[v] := RSP_NONE;
+    undefine rsp_next[v];
+  endfor;
+
+  -- MEMORY WRITE CHANNEL
+  if wr_ev != 0 then
+    we := st.wq[0];
+    for i : 0..WQ - 2 do
+      if i + 1 < st.wq_count then
+        n.wq[i] := st.wq[i + 1];
+      endif;
+    endfor;
+    n.wq_count := st.wq_count - 1;
+    undefine n.wq[n.wq_count];
+    if we.kind = W_DATA then
+      if st.wr_pending[we.cls] = 0 then
+        error "write response with no write outstanding";
+      endif;
+      n.wr_pending[we.cls] := n.wr_pending[we.cls] - 1;
+      line.job := we.job;
+      line.bad := wr_ev = 2;
+      if we.cls = TRAIN then
+        n.w_mem[we.region][we.idx] := line;
+      else
+        n.o_mem := line;
+      endif;
+      if wr_ev = 2 then
+        n.faults_left := n.faults_left - 1;
+        n.wr_err[we.cls] := true;
+        n.err_truth[we.cls][we.job] := true;
+      endif;
+    else
+      -- the status word lands and its response moves the head
+      if job_ended(st, we.cls) & n.outcome[we.cls] = we.outcome then
+        n.status_mem[we.cls] := we.outcome;
+        n.head[we.cls] := true;
+        if we.cls = TRAIN then
+          n.t_state := T_DONE;
+        else
+          n.i_state := I_DONE;
+        endif;
+      else
+        error "status response in an unexpected state";
+      endif;
+    endif;
+  endif;
+
+  -- MEMORY READ CHANNEL
+  if rd_ev != 0 then
+    re := st.rq[0];
+    for i : 0..RQ - 2 do
+      if i + 1 < st.rq_count then
+        n.rq[i] := st.rq[i + 1];
+      endif;
+    endfor;
+    n.rq_count := st.rq_count - 1;
+    undefine n.rq[n.rq_count];
+    if st.rd_pending[re.cls] = 0 then
+      error "read data with no read outstanding";
+    endif;
+    n.rd_pending[re.cls] := n.rd_pending[re.cls] - 1;
+    if rd_ev = 2 then
+      -- A read error is charged to the class in the burst tag, not to the
+      -- op that the DMA holds now.
+      charged := re.cls;
+      if BUG = 3 & st.unit[DMA].busy then
+        charged := st.unit[DMA].cls;
+      endif;
+      n.faults_left := n.faults_left - 1;
+      n.rd_err[charged] := true;
+      n.err_truth[re.cls][re.job] := true;
+    endif;
+    if re.cls = INFER & re.op = 3 & rd_ev = 1 then
+      assert st.o_mem.job = re.job "reload overtook the earlier store to the same memory";
+    endif;
+    line.job := re.job;
+    line.bad := rd_ev = 2;
+    if re.cls = TRAIN then
+      if re.op = 0 then
+        n.t_sa[re.idx] := line;
+      else
+        n.t_sc := line;
+      endif;
+    else
+      if re.op = 0 then
+        n.i_sd := line;
+      else
+        n.i_sf := line;
+      endif;
+    endif;
+  endif;
+
+  -- DMA UNIT
+  slot := st.unit[DMA];
+  if slot.busy then
+    c := slot.cls;
+    kind := op_kind(c, slot.op);
+    total := op_work(c, slot.op);
+    stop := unit_stop(st, DMA);
+    if slot.next < total then
+      if stop & !tail then
+        rsp[DMA] := RSP_STOPPED;
+        rsp_next[DMA] := slot.next;
+      elsif (kind = K_LOAD & n.rq_count < RQ) | (kind = K_STORE & n.wq_count < WQ) then
+        if st.work[c][slot.op][slot.next] != 0 then
+          error "work unit done twice";
+        endif;
+        n.work[c][slot.op][slot.next] := 1;
+        if kind = K_LOAD then
+          re_new.cls := c;
+          re_new.job := st.job[c];
+          re_new.op := slot.op;
+          re_new.idx := slot.next;
+          n.rq[n.rq_count] := re_new;
+          n.rq_count := n.rq_count + 1;
+          n.rd_pending[c] := n.rd_pending[c] + 1;
+        else
+          undefine we_new;
+          we_new.kind := W_DATA;
+          we_new.cls := c;
+          we_new.job := st.job[c];
+          we_new.idx := slot.next;
+          if c = TRAIN then
+            assert holds(st.t_sb[slot.next], st.job[c]) "store read a line that the GEMM had not written";
+            -- training writes resolve to the shadow and mark the entry
+            we_new.region := 1 - st.committed;
+            n.dirty := true;
+          else
+            assert holds(st.i_se, st.job[c]) "store read a line that the GEMM had not written";
+            we_new.region := 0;
+          endif;
+          n.wq[n.wq_count] := we_new;
+          n.wq_count := n.wq_count + 1;
+          n.wr_pending[c] := n.wr_pending[c] + 1;
+        endif;
+        n.unit[DMA].next := slot.next + 1;
+        if stop then
+          n.unit[DMA].tail_used := true;
+        endif;
+      endif;
+    else
+      -- A load is done when its class has no read in flight, a store when
+      -- its class has no write response outstanding.
+      if kind = K_LOAD then
+        done_ok := st.rd_pending[c] = 0;
+      else
+        done_ok := st.wr_pending[c] = 0 | BUG = 1;
+      endif;
+      if done_ok then
+        rsp[DMA] := (kind = K_LOAD & st.rd_err[c]) ? RSP_ERROR : RSP_DONE;
+      elsif stop then
+        -- outstanding traffic is not a boundary
+        rsp[DMA] := RSP_STOPPED;
+        rsp_next[DMA] := total;
+      endif;
+    endif;
+  endif;
+
+  -- GEMM UNIT
+  slot := st.unit[GEMM];
+  if slot.busy then
+    c := slot.cls;
+    total := op_work(c, slot.op);
+    if !slot.phase then
+      if unit_stop(st, GEMM) then
+        rsp[GEMM] := RSP_STOPPED;
+        rsp_next[GEMM] := slot.next;
+      else
+        if c = TRAIN then
+          assert holds(st.t_sa[0], st.job[c]) & holds(st.t_sa[1], st.job[c])
+            "GEMM read a line that was not loaded";
+        else
+          assert holds(st.i_sd, st.job[c]) "GEMM read a line that was not loaded";
+        endif;
+        n.unit[GEMM].phase := true;
+      endif;
+    else
+      if st.work[c][slot.op][slot.next] != 0 then
+        error "work unit done twice";
+      endif;
+      n.work[c][slot.op][slot.next] := 1;
+      if c = TRAIN then
+        n.t_sb[slot.next] := written(st.job[c]);
+      else
+        n.i_se := written(st.job[c]);
+      endif;
+      n.unit[GEMM].phase := false;
+      if slot.next + 1 = total then
+        rsp[GEMM] := RSP_DONE;
+      else
+        n.unit[GEMM].next := slot.next + 1;
+      endif;
+    endif;
+  endif;
+
+  -- UNIT RESPONSES
+  for v : unit_t do
+    if rsp[v] != RSP_NONE then
+      c := st.unit[v].cls;
+      if job_ended(st, c) then
+        error "unit response after its job ended";
+      endif;
+      if !(BUG = 5 & rsp[v] = RSP_STOPPED) then
+        n.outstanding[c][v] := n.outstanding[c][v] - 1;
+      endif;
+      switch rsp[v]
+      case RSP_STOPPED:
+        if c = TRAIN then
+          if st.unit[v].reissued then
+            n.restopped := true;
+          endif;
+          n.stopped[v].valid := true;
+          n.stopped[v].op := st.unit[v].op;
+          n.stopped[v].start := rsp_next[v];
+        endif;
+      case RSP_ERROR:
+        if c = TRAIN then
+          n.op_err := true;
+        endif;
+      endswitch;
+      free_slot(n, v);
+    endif;
+  endfor;
+
+  -- HOST REGISTER WRITES
+  if bell then
+    n.infers_left := n.infers_left - 1;
+    n.i_state := I_QUEUED;
+  endif;
+  if abort then
+    n.aborts_left := n.aborts_left - 1;
+    switch st.t_state
+    case T_RUN:
+      n.abort_seen := true;
+      n.t_state := T_TEARDOWN;
+    case T_DRAIN:
+      n.abort_seen := true;
+    else
+      -- dropped after the flip and between steps
+    endswitch;
+  endif;
+
+  -- ERROR DETECTION
+  if st.t_state = T_RUN & n.t_state = T_RUN & (st.rd_err[TRAIN] | n.op_err) then
+    n.t_state := T_TEARDOWN;
+  endif;
+  if st.i_state = I_RUN & st.rd_err[INFER] then
+    n.i_state := I_ENDING;
+  endif;
+
+  -- COMMIT FLIP OR DISCARD
+  if st.t_state = T_DRAIN & st.wr_pending[TRAIN] = 0 then
+    if st.abort_seen | st.wr_err[TRAIN] | st.rd_err[TRAIN] | st.op_err then
+      push_status(n, TRAIN, st.abort_seen ? OUT_ABORTED : OUT_DISCARDED);
+    else
+      for i : idx_t do
+        assert holds(st.w_mem[1 - st.committed][i], st.job[TRAIN])
+          "commit published a region with a missing or failed write";
+      endfor;
+      n.committed := 1 - st.committed;
+      n.committed_data := written(st.job[TRAIN]);
+      push_status(n, TRAIN, OUT_COMMITTED);
+    endif;
+    n.dirty := false;
+    n.t_state := T_STATUS;
+  endif;
+
+  -- JOB TEARDOWN
+  -- An aborted or failed job ends only when no unit holds one of its ops
+  -- and its class has no memory traffic in flight.
+  if st.t_state = T_TEARDOWN & (class_idle(st, TRAIN) | BUG = 2) then
+    n.dirty := false;
+    clear_records(n);
+    if BUG = 5 then
+      for v : unit_t do
+        n.outstanding[TRAIN][v] := 0;
+      endfor;
+    endif;
+    n.t_state := T_STATUS;
+    push_status(n, TRAIN, st.abort_seen ? OUT_ABORTED : OUT_ERROR);
+  endif;
+  if st.i_state = I_ENDING & (class_idle(st, INFER) | BUG = 2) then
+    n.i_state := I_STATUS;
+    push_status(n, INFER, (st.rd_err[INFER] | st.wr_err[INFER]) ? OUT_ERROR : OUT_DONE);
+  endif;
+
+  -- JOB START
+  if st.t_state = T_DONE & st.job[TRAIN] < STEPS then
+    n.job[TRAIN] := st.job[TRAIN] + 1;
+    n.t_state := T_RUN;
+    n.pc[TRAIN] := 0;
+    n.rd_err[TRAIN] := false;
+    n.wr_err[TRAIN] := false;
+    n.abort_seen := false;
+    n.op_err := false;
+    n.head[TRAIN] := false;
+    n.status_mem[TRAIN] := OUT_NONE;
+    n.outcome[TRAIN] := OUT_NONE;
+    clear_work(n, TRAIN);
+  endif;
+
+  -- An inference job does not start in the commit drain or flip cycle.
+  if st.i_state = I_QUEUED & st.t_state != T_DRAIN then
+    n.job[INFER] := st.job[INFER] + 1;
+    n.i_state := I_RUN;
+    n.pc[INFER] := 0;
+    n.rd_err[INFER] := false;
+    n.wr_err[INFER] := false;
+    n.head[INFER] := false;
+    n.status_mem[INFER] := OUT_NONE;
+    n.outcome[INFER] := OUT_NONE;
+    clear_work(n, INFER);
+  endif;
+
+  -- ISSUE, AT MOST ONE OP PER CYCLE
+  issued := false;
+  if st.i_state = I_RUN & n.i_state = I_RUN then
+    c := INFER;
+  else
+    c := TRAIN;
+    if !(st.t_state = T_RUN & n.t_state = T_RUN & training_may_run(st)) then
+      issued := true;
+    endif;
+  endif;
+
+  -- resume: the recorded ops are reissued before fetch continues
+  if c = TRAIN & !issued & exists v : unit_t do st.stopped[v].valid endexists then
+    issued := true;
+    reissue_open := true;  -- one reissue a cycle
+    for v : unit_t do
+      if reissue_open & st.stopped[v].valid & !st.unit[v].busy then
+        reissue_open := false;
+        n.unit[v].busy := true;
+        n.unit[v].cls := TRAIN;
+        n.unit[v].op := st.stopped[v].op;
+        n.unit[v].next := st.stopped[v].start;
+        n.unit[v].phase := false;
+        n.unit[v].tail_used := false;
+        n.unit[v].reissued := true;
+        if BUG != 5 then
+          n.outstanding[TRAIN][v] := n.outstanding[TRAIN][v] + 1;
+        endif;
+        undefine n.stopped[v];
+        n.stopped[v].valid := false;
+      endif;
+    endfor;
+  endif;
+
+  if !issued then
+    k := st.pc[c];
+    kind := op_kind(c, k);
+    switch kind
+    case K_COMMIT:
+      if scoreboard_clear(st, c, DMA) & scoreboard_clear(st, c, GEMM) then
+        n.t_state := T_DRAIN;
+        n.pc[c] := 4;
+      endif;
+    case K_END:
+      if scoreboard_clear(st, c, DMA) & scoreboard_clear(st, c, GEMM) then
+        n.i_state := I_ENDING;
+      endif;
+    else
+      u := op_unit(c, k);
+      wait_ok := forall v : unit_t do (op_waits(c, k, v) -> scoreboard_clear(st, c, v)) endforall;
+      if wait_ok & !st.unit[u].busy then
+        n.unit[u].busy := true;
+        n.unit[u].cls := c;
+        n.unit[u].op := k;
+        n.unit[u].next := 0;
+        n.unit[u].phase := false;
+        n.unit[u].tail_used := false;
+        n.unit[u].reissued := false;
+        n.outstanding[c][u] := n.outstanding[c][u] + 1;
+        n.pc[c] := k + 1;
+      endif;
+    endswitch;
+  endif;
+
+  st := n;
+end;
+end;
+
+-- OWNERSHIP
+invariant "a job ends only when no unit holds one of its ops"
+  forall c : class_t do
+    job_ended(st, c) -> forall u : unit_t do !(st.unit[u].busy & st.unit[u].cls = c) endforall
+  endforall;
+
+invariant "a job ends only when its memory traffic has drained"
+  forall c : class_t do
+    job_ended(st, c) -> (st.rd_pending[c] = 0 & st.wr_pending[c] = 0)
+  endforall;
+
+invariant "no dirty bit is set after the step ends"
+  (st.t_state = T_STATUS | st.t_state = T_DONE) -> !st.dirty;
+
+invariant "the committed region never changes between flips"
+  forall i : idx_t do st.w_mem[st.committed][i] = st.committed_data endforall;
+
+-- ORDER
+invariant "head passes a status word only after it is written"
+  forall c : class_t do st.head[c] -> st.status_mem[c] != OUT_NONE endforall;
+
+-- DATA AND ATTRIBUTION
+invariant "inference reports done only with its output and reload in place"
+  (st.head[INFER] & st.status_mem[INFER] = OUT_DONE)
+  -> (holds(st.o_mem, st.job[INFER]) & holds(st.i_sf, st.job[INFER]));
+
+invariant "a job ends in error or is discarded only for its own faults"
+  forall c : class_t do
+    (job_ended(st, c) & (st.outcome[c] = OUT_ERROR | st.outcome[c] = OUT_DISCARDED))
+    -> st.err_truth[c][st.job[c]]
+  endforall;
+
+invariant "a job with a fault never ends as done or committed"
+  forall c : class_t do
+    (st.head[c] & st.err_truth[c][st.job[c]])
+    -> (st.outcome[c] != OUT_COMMITTED & st.outcome[c] != OUT_DONE)
+  endforall;
+
+invariant "no work unit lost in a finished job"
+  forall c : class_t do
+    (job_ended(st, c) & (st.outcome[c] = OUT_COMMITTED | st.outcome[c] = OUT_DONE))
+    -> forall k : op_t do forall i : idx_t do
+         st.work[c][k][i] = (i < op_work(c, k) ? 1 : 0)
+       endforall endforall
+  endforall;
+
+-- SCENARIOS THAT MUST BE REACHED
+cover "both units hold stopped training ops"
+  st.stopped[DMA].valid & st.stopped[GEMM].valid;
+
+cover "a training load stops with bursts in flight"
+  st.stopped[DMA].valid & st.rd_pending[TRAIN] > 0;
+
+cover "inference GEMM waits on its DMA while a training DMA op is stopped"
+  st.stopped[DMA].valid & st.i_state = I_RUN & st.pc[INFER] = 1 & st.outstanding[INFER][DMA] = 1;
+
+cover "a training read error lands while the DMA runs an inference op"
+  st.rd_err[TRAIN] & st.unit[DMA].busy & st.unit[DMA].cls = INFER;
+
+cover "abort of a preempted training job"
+  st.t_state = T_TEARDOWN & st.abort_seen & st.i_state = I_RUN;
+
+cover "inference doorbell in the flip cycle"
+  st.t_state = T_DRAIN & st.i_state = I_QUEUED;
+
+cover "a reissued op is stopped again"
+  st.restopped;
+
+cover "second step commits after a preemption"
+  st.job[TRAIN] = 2 & st.head[TRAIN] & st.outcome[TRAIN] = OUT_COMMITTED & st.job[INFER] = INFERS;
+
+-- PROGRESS
+liveness "every job ends with a status"
+  all_done(st);
