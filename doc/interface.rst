@@ -213,14 +213,25 @@ A job ends at ``END``, at ``COMMIT`` (training), at an error, or at an
 abort (training). A job that reaches ``END`` or ``COMMIT`` with one of its
 class's DMA error flags set ends in error with ``ERR_RD_RESP`` or
 ``ERR_WR_RESP`` (read first) and the op index of that ``END`` or ``COMMIT``.
+An error response does not end a job by itself unless it fails the op that
+is running, so an error on a burst of a stopped training op sets only the
+training flag and the training job ends in error when it reaches ``END`` or
+``COMMIT``. When an abort and an error both apply to a training job, the
+first one seen decides the outcome, and an abort outranks a step-invalid
+discard.
+
+Before a job ends, every unit running an op of its class has responded and
+every AXI read and write burst of its class has been answered. A DMA load
+completes only when every burst it issued, including those issued before a
+stop, has landed in the scratchpad.
 
 A descriptor fetch that gets an error response ends the job in error with
 ``ERR_DESC`` and op index 0xFFFF, and a preload that gets one ends it with
 ``ERR_RD_RESP`` and op index 0xFFFF. A status write that gets an error
 response leaves the outcome as it was, sets ``ERR_INFO`` to ``ERR_DESC``,
-raises interrupt cause 3 and still advances the head. Before it ends, every unit running an op of its class has
-responded and the class's outstanding AXI writes have all been answered.
-The status word is then written to the descriptor's bytes 56..59, and only
+raises interrupt cause 3 and still advances the head.
+
+When a job ends, the status word is written to the descriptor's bytes 56..59, and only
 after that write is answered is the head advanced and the interrupt cause
 set. Causes: bit 0 for any inference job end when the descriptor's flag
 bit 0 is set, bit 1 for a committed training job with the flag, bit 2 for

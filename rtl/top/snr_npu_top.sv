@@ -101,6 +101,7 @@ module snr_npu_top
   dma_ctl_req_t cp_dma_ctl;
   dma_ctl_rsp_t dma_cp_ctl_rsp;
   logic [1:0]   dma_cp_wr_pending;
+  logic [1:0]   dma_cp_rd_pending;
   logic [1:0]   dma_cp_wr_err;
   logic [1:0]   dma_cp_rd_err;
   logic [1:0]   cp_dma_flag_clear;
@@ -185,6 +186,7 @@ module snr_npu_top
       .dma_cp_ctl_rsp_valid (dma_cp_ctl_rsp_valid),
       .dma_cp_ctl_rsp       (dma_cp_ctl_rsp),
       .dma_cp_wr_pending    (dma_cp_wr_pending),
+      .dma_cp_rd_pending    (dma_cp_rd_pending),
       .dma_cp_wr_err        (dma_cp_wr_err),
       .dma_cp_rd_err        (dma_cp_rd_err),
       .cp_dma_flag_clear    (cp_dma_flag_clear),
@@ -297,6 +299,7 @@ module snr_npu_top
       .dma_cp_ctl_rsp_valid (dma_cp_ctl_rsp_valid),
       .dma_cp_ctl_rsp       (dma_cp_ctl_rsp),
       .dma_cp_wr_pending    (dma_cp_wr_pending),
+      .dma_cp_rd_pending    (dma_cp_rd_pending),
       .dma_cp_wr_err        (dma_cp_wr_err),
       .dma_cp_rd_err        (dma_cp_rd_err),
       .cp_dma_flag_clear    (cp_dma_flag_clear),
