@@ -1,0 +1,386 @@
+DMA
+===
+
+The DMA (``snr_dma``) moves 2-D blocks between AXI memory and the
+scratchpad for the DMA ops of both job classes, and serves the command
+processor's control port (descriptor fetch, status write-back and program
+preload). It is the block's only AXI4 manager. The op format, the checks
+that the specification names and the AXI rules are in the interface
+specification, sections "DMA", "Ports" and "Tensor version table". This
+note covers how the unit is built and the choices that the specification
+leaves to it.
+
+Structure
+---------
+
+The unit is five modules:
+
+* ``snr_dma_op`` takes an op, checks it, resolves it once through the
+  version table, computes the start position and answers.
+* ``snr_dma_agen`` walks the op row by row and cuts it into bursts, one
+  burst a cycle.
+* ``snr_dma_rd`` issues read bursts, tracks them in order, assembles
+  returned beats into scratchpad lines and writes them.
+* ``snr_dma_wr`` issues write bursts, reads the scratchpad lines they need,
+  sends the W beats and tracks B responses per class.
+* ``snr_dma_ctl`` turns control requests into bursts and answers them.
+
+Data bursts come from the address generator and control bursts from the
+control engine. Both enter the same AR and AW output registers, and a
+control burst wins when both are ready. Every burst that enters an output
+register is pushed at the same time into the queue that follows it to its
+last data beat (reads) or its B response (writes). These queues are 16
+deep, so they set the limit of 16 read and 16 write bursts in flight.
+
+::
+
+   op port --> snr_dma_op --> snr_dma_agen --+--> snr_dma_rd --> AR / R
+                  |   ^                      |        |
+          version table                      |        +--> scratchpad write port
+                                             +--> snr_dma_wr --> AW / W / B
+   control port --> snr_dma_ctl -------------+        |
+                                                      +--> scratchpad read port
+
+Ports
+-----
+
+==============================  =====  ==================================================
+port                            dir    use
+==============================  =====  ==================================================
+``m_axi_*``                     man    AXI4, 128-bit data, ID 0 in both directions
+``cp_dma_op_*``                 in     op, valid/ready, taken only while idle
+``cp_dma_stop``                 in     stop level, see "Stop"
+``dma_cp_rsp_*``                out    one-cycle answer per op
+``cp_dma_ctl_*``                in     control request, valid/ready, one at a time
+``dma_cp_ctl_rsp_*``            out    one-cycle answer per control request
+``dma_cp_wr_pending[c]``        out    class ``c`` has write bursts without a B response
+``dma_cp_wr_err[c]``            out    sticky, a write burst of class ``c`` got SLVERR or DECERR
+``dma_cp_rd_err[c]``            out    sticky, a read beat of class ``c`` got SLVERR or DECERR
+``cp_dma_flag_clear[c]``        in     clears both sticky flags of class ``c``
+``dma_tt_*`` / ``tt_dma_*``     out    resolution request and answer, once per op
+``dma_spad_r_*``                out    scratchpad read port (``DMA_R``), stores only
+``dma_spad_w_*``                out    scratchpad write port (``DMA_W``), loads and preloads
+``dma_cp_busy``                 out    an op is in the unit, from accept to answer
+``dma_cp_beat``                 out    one pulse per data beat of an op, one cycle late
+==============================  =====  ==================================================
+
+No ready is high while ``rst_n`` is low, and the op, control and
+resolution ports take nothing until the first clock edge after reset.
+
+Op handling
+-----------
+
+An op is taken only when no other op is in the unit. Ops of the two classes
+therefore never overlap in the unit, and every read and every W beat of an
+op has finished before its answer. Only B responses of a stopped or failed
+store can outlive its answer.
+
+The unit checks the op in this order. The first failing check answers with
+its code, and no burst is issued and nothing is written. A field or window
+error is answered four cycles after the accept.
+
+#. ``ERR_BAD_OP``: subop other than 0 or 1, ``rows`` of 0, ``row_bytes`` of
+   0 or above 65,535, ``mem_offset`` or ``mem_pitch`` not a multiple of 16,
+   a store without ``mflags[0]``, an entry above 63 with ``mflags[0]``, a
+   start outside the op (see below), or an absolute footprint that ends
+   past ``2^40``.
+#. ``ERR_WINDOW``: ``spad_line`` below ``win_base``, or ``spad_line +
+   (rows - 1) * spad_pitch + ceil(row_bytes / 64)`` above ``win_limit``. The
+   whole op is checked, whatever its start.
+#. The version table answer: ``ERR_ENTRY``, ``ERR_VER_WRITE``,
+   ``ERR_BOUNDS`` or ``ERR_ABS_READ``, in the order given in the version
+   table note.
+
+``mflags[1]`` and the ``arg`` field are ignored, because the command
+processor has already added the argument into ``mem_offset``. Reserved
+bytes are ignored.
+
+The footprint length sent to the table is ``(rows - 1) * mem_pitch +
+row_bytes``. An offset or a length that does not fit in 40 bits is sent as
+all ones, so a move through an entry fails the size check with
+``ERR_BOUNDS``. The table answers with the region base (0 for an absolute
+read), and the first byte of row ``r`` is at ``base + mem_offset + r *
+mem_pitch``. With an entry that sum stays below ``2^40`` because the table
+accepts no region that ends past it.
+
+A move through an entry takes 11 cycles from the accept to its first AR or
+AW, and an absolute read 28 cycles, most of them in the table's scan.
+
+Work units and the start index
+------------------------------
+
+``start`` and ``next`` hold ``{row, offset}``: bits [31:16] are the row and
+bits [15:0] the byte offset within the row, always a multiple of 64. A
+start is valid when its row is below ``rows``, its offset is below
+``row_bytes`` and a multiple of 64. Any other start is ``ERR_BAD_OP``. The
+move then covers the rest of that row from the offset and every later
+row, and a run from ``next`` continues exactly where the stopped run ended.
+
+``next`` is 0 in done and error answers, and ``ctx`` and ``sat`` are always
+0.
+
+Rows are moved in order. Where rows overlap (a memory pitch or a scratchpad
+pitch smaller than the row), the later row's bytes are the result,
+including the zero tail of a load.
+
+Bursts
+------
+
+From a position ``(r, o)`` in the op, a burst covers the row bytes from
+``o`` up to the nearest of:
+
+* the end of the row,
+* the next 4 KB boundary of its memory address,
+* the line boundary ``o - (o mod 64) + 256``, or ``o - (o mod 64) + 64``
+  when a stop is pending.
+
+A burst therefore ends on a scratchpad line boundary or a row end, unless a
+4 KB boundary falls inside a line. It has ``ceil(len / 16)`` beats and never
+more than 16. A memory row is only 16-byte aligned, so after a 4 KB split
+the next burst starts inside a line. It is cut short at the line boundary
+and bursts are line-aligned again from there. A row of any length starts a
+new burst, so no burst spans two rows.
+
+This is also the work unit. Every burst that ends on a line boundary or a
+row end completes a unit. A burst that ends at a 4 KB split inside a line
+does not.
+
+Loads
+-----
+
+Read beats are assembled into 64-byte lines in the order they return.
+Bytes of the last beat past the row end are dropped, and a row's last line
+is written with zeros past the row end. Every scratchpad write is a full
+line with a full mask, so the scratchpad never does a read-modify-write for
+the DMA. Lines go through a queue of four to the write port, and ``RREADY``
+is low only when a beat would complete a line and the queue is full.
+
+Rows start on a line, so a burst that starts inside a line continues a line
+whose first beats came from the burst before it. The partial line is held
+in the unit. Control bursts keep their own line buffer, because a
+descriptor fetch or a preload can fall between two such bursts.
+
+A load answers done when its last burst has returned and every line has
+been taken by the scratchpad.
+
+Stores
+------
+
+For each store burst the write engine reads the lines that the burst
+touches (at most four), through a line queue of eight. Read data has no
+backpressure, so a line is requested only with a queue slot reserved for
+it. A line shared by the two bursts of a 4 KB split is read once for each.
+W beats carry full strobes, except the last beat of a row, whose strobes
+cover only the row's bytes.
+
+W beats follow the order in which bursts entered the AW register. They do
+not wait for ``AWREADY``, so W can be accepted before its AW. A store
+answers done only when the B response of its last burst has arrived.
+
+Stop
+----
+
+``cp_dma_stop`` is a level, sampled from the cycle an op is accepted until
+its answer. It is ignored in the cycle of an answer, because the command
+processor holds it for the op that is answering. An op accepted in that
+cycle sees it only if it is still high a cycle later.
+
+Once stop is seen, the address generator issues no burst that starts on a
+line boundary. If its position is inside a line (after a 4 KB split), it
+issues one short burst up to the line boundary or the row end first. The
+unit then answers ``RSP_STOPPED`` with ``next`` set to that position:
+
+* a load when every issued burst has returned and its lines have been taken
+  by the scratchpad,
+* a store when every W beat of its issued bursts has been sent. Its B
+  responses are not waited for. A write error among them sets the class
+  flag only, as described under "Errors during a move".
+
+If every burst of the op had been issued when stop was seen, the op runs to
+its end and answers done, a store after its last B response. A stop seen
+before the first burst gives ``next`` equal to the start. The checks and the
+table resolution are done first, so an op with a fault answers the error
+and not the stop.
+
+Because a stopped run ends on a line boundary or a row end and has written
+every unit before ``next``, and a new run starts with an empty line buffer,
+a run from ``next`` writes exactly the bytes that the stopped run had not.
+The final memory and scratchpad contents equal those of an unstopped run.
+
+Errors during a move
+--------------------
+
+A read beat with ``RRESP`` of SLVERR or DECERR fails the op with
+``ERR_RD_RESP``. A B response with SLVERR or DECERR for a burst that this
+run of the op issued, before the op has answered, fails it with
+``ERR_WR_RESP``. The first error is kept. From then on no burst is issued,
+and the op answers when its issued bursts have returned their data (loads)
+or sent their W beats (stores). After ``ERR_RD_RESP`` the op's scratchpad
+lines are unspecified, and after ``ERR_WR_RESP`` its memory rows are.
+
+B responses return in AW order. When an op is accepted the unit notes how
+many write bursts are still open, and the first that many B responses
+belong to older runs or to the control port. An error among them sets the
+class flag and fails nothing. This covers the B responses of a stopped run
+of the same op that come back after it has been issued again.
+
+Because no op answers with reads in flight, a read error is always charged
+to the op that issued the burst.
+
+Control port
+------------
+
+One request is served at a time, and ``dma_cp_ctl_ready`` is low from the
+accept to the answer. Control bursts carry the request's class.
+
+==================  ================================================  ==========================
+kind                bursts                                            answered
+==================  ================================================  ==========================
+descriptor fetch    one read of 4 beats at ``addr`` with bits [5:0]    after the fourth beat,
+                    cleared                                            with the 64 bytes in
+                                                                       ``data``
+status write        one write of 1 beat at ``addr`` with bits [3:0]   after its B response
+                    cleared, ``data`` in every word lane and strobes
+                    on lane ``addr[3:2]`` only
+preload             ``lines`` lines from ``addr`` with bits [5:0]      when every line has been
+                    cleared into scratchpad lines ``line`` on, in      taken by the scratchpad
+                    bursts of up to four whole lines that stop at
+                    4 KB
+==================  ================================================  ==========================
+
+``error`` is set if any beat or the B response of the request was SLVERR or
+DECERR, and the class's sticky flag is set as for data bursts. A preload of
+0 lines answers at once. The window of a preload is not checked here, and
+its scratchpad lines are unspecified after an error. ``data`` is meaningful
+only in the answer of a descriptor fetch.
+
+Control bursts go ahead of data bursts at the AR and AW registers. After a
+request is taken at most one data burst enters the register ahead of it,
+and a control read waits only for a free slot among the 16 read bursts, so
+at most 15 data bursts (3,840 bytes) return ahead of its data. A status
+write's W beat follows the W beats of the data bursts issued before it.
+
+Class status
+------------
+
+``dma_cp_wr_pending[c]`` is high from the cycle a write burst of class
+``c`` enters the AW register until its B response, status writes included.
+The sticky flags are set by any error response of their class's bursts,
+whichever op or request issued them, and a clear in the same cycle as a
+new error leaves the flag set. ``dma_cp_beat`` pulses once for every R or W
+data beat of an op, one cycle after its handshake. Beats of control
+requests do not count.
+
+AXI behaviour
+-------------
+
+=====================  =======================================================
+field                  value
+=====================  =======================================================
+``AxID``               0
+``AxSIZE``             4 (16 bytes)
+``AxBURST``            INCR
+``AxLEN``              0 to 15, no burst crosses 4 KB
+``AxLOCK``             0
+``AxCACHE``            4'b0011
+``AxPROT``, ``AxQOS``  0
+=====================  =======================================================
+
+AR, AW and W come from registers. ``RREADY`` is high only while a tracked
+burst is open, and ``BREADY`` only while a write burst is open. ``RID``,
+``BID`` and ``RLAST`` are not used, because responses return in order and
+the unit counts beats itself.
+
+Reset
+-----
+
+``rst_n`` is also ARESETn. Every queue, counter, flag and op is reset, and
+nothing in flight survives. The memory side must be reset with the block,
+as AXI requires.
+
+Timing
+------
+
+The design is pipelined for 320 MHz. The products of the setup are split
+into 16 x 16 halves and summed in the next cycle. The address generator
+adds a burst length only to the 12-bit page offset and steps the page
+number by a carry select, since no burst crosses 4 KB. The longest burst
+path is a 12-bit subtract, two small compares, a 12-bit add and a mux.
+
+Measured in the unit testbench with a memory that is always ready, 40
+cycles of read latency and 40 cycles of write response latency:
+
+=========================  ==================  ==================
+move                       load, beats/cycle   store, beats/cycle
+=========================  ==================  ==================
+64 rows of 1,024 bytes     0.987               0.986
+128 rows of 100 bytes      0.942               0.937
+256 rows of 16 bytes       0.358               0.316
+=========================  ==================  ==================
+
+Rows of one beat are bounded by 16 bursts over the memory latency.
+
+Assertions
+----------
+
+``snr_dma_chk`` is bound to ``snr_dma``. It checks:
+
+* AR and AW fields, 16-byte addresses, at most 16 beats and no 4 KB
+  crossing,
+* AR, AW, W, resolution and both scratchpad requests held with the same
+  payload until taken,
+* at most 16 read and 16 write bursts in flight, counted at the pins,
+* WLAST and RLAST on exactly the last beat, W only after its AW is
+  presented, RREADY only with a read open,
+* one op in flight, an answer only for an open op, ``next`` on a line
+  boundary, an error code exactly with ``RSP_ERROR``,
+* one control request and one resolution in flight, resolution only
+  inside an op,
+* full-line scratchpad writes, scratchpad reads never more than the eight
+  reserved slots,
+* the per-class write counts against the bursts presented on AW, and the
+  pending outputs against those counts,
+* nothing valid and no ready during reset.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/dma`` runs the DMA and the version table
+together under Verilator with assertions on, seed 1 and a cycle watchdog
+on every wait. Its memory is the project's AXI memory model, which adds
+random latency and backpressure, returns responses in order, injects error
+responses on chosen ranges, writes memory only when it sends the B
+response, and checks the AXI rules again. The scratchpad model answers a
+read exactly four cycles after its grant and applies random backpressure
+on both ports. Expected results come from an independent model of the DMA
+and table rules in the testbench (``ref_dma.cpp``).
+
+=================  ======================================================================
+test               what it runs
+=================  ======================================================================
+table_program      directed and 500 random programming requests, statuses compared
+versions           training reads and shadow writes, pin, commit, discard, reprogramming
+check_errors       every check error and its order, exact boundary cases, both classes
+moves_random       400 random loads and stores, bursts compared with the splitting rule
+stop_resume        12 moves stopped after every burst count and resumed until done,
+                   with control requests and the other class between, results and
+                   ``next`` checked at every stop
+stop_midline       a stop inside a line while control bursts hold AR, and an op taken
+                   in the answer cycle of a stopped op with stop still high
+response_errors    read and write errors, late write errors of a stopped store under
+                   another op and under its own reissue, a clear held high
+control            descriptor fetches, status writes in every lane, preloads across
+                   4 KB, errors on each
+overtake           a fetch behind 16 open reads, a status write behind 16 open writes,
+                   a preload beside a load
+throughput         the rates above and the start latencies
+reset_traffic      reset with 16 reads, 16 writes and a fetch open, an op in the first
+                   cycle after reset
+=================  ======================================================================
+
+All eleven tests pass (``make -C dv/unit/dma run``). They were also
+checked against faults planted one at a time in a copy of the design (tail
+masking, write strobes, the load and store completion rules, the response
+split between runs, 4 KB splitting, control priority, flag clearing, the
+window and size checks, the scan skip and the stop rules), and each was
+caught.

@@ -1,0 +1,413 @@
+// Assertions for snr_dma.
+module snr_dma_chk
+  import snr_pkg::*;
+  import snr_dma_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // AXI
+    input logic                 m_axi_awvalid,
+    input logic                 m_axi_awready,
+    input logic [  AXI_IDW-1:0] m_axi_awid,
+    input logic [   AXI_AW-1:0] m_axi_awaddr,
+    input logic [          7:0] m_axi_awlen,
+    input logic [          2:0] m_axi_awsize,
+    input logic [          1:0] m_axi_awburst,
+    input logic                 m_axi_awlock,
+    input logic [          3:0] m_axi_awcache,
+    input logic [          2:0] m_axi_awprot,
+    input logic [          3:0] m_axi_awqos,
+    input logic                 m_axi_wvalid,
+    input logic                 m_axi_wready,
+    input logic [   AXI_DW-1:0] m_axi_wdata,
+    input logic [AXI_STRBW-1:0] m_axi_wstrb,
+    input logic                 m_axi_wlast,
+    input logic                 m_axi_bvalid,
+    input logic                 m_axi_bready,
+    input logic                 m_axi_arvalid,
+    input logic                 m_axi_arready,
+    input logic [  AXI_IDW-1:0] m_axi_arid,
+    input logic [   AXI_AW-1:0] m_axi_araddr,
+    input logic [          7:0] m_axi_arlen,
+    input logic [          2:0] m_axi_arsize,
+    input logic [          1:0] m_axi_arburst,
+    input logic                 m_axi_arlock,
+    input logic [          3:0] m_axi_arcache,
+    input logic [          2:0] m_axi_arprot,
+    input logic [          3:0] m_axi_arqos,
+    input logic                 m_axi_rvalid,
+    input logic                 m_axi_rready,
+    input logic                 m_axi_rlast,
+
+    // OP, CONTROL AND TABLE PORTS
+    input logic      cp_dma_op_valid,
+    input logic      dma_cp_op_ready,
+    input logic      dma_cp_rsp_valid,
+    input unit_rsp_t dma_cp_rsp,
+    input logic      dma_cp_busy,
+    input logic      cp_dma_ctl_valid,
+    input logic      dma_cp_ctl_ready,
+    input logic      dma_cp_ctl_rsp_valid,
+    input logic      dma_tt_req_valid,
+    input logic      tt_dma_req_ready,
+    input tt_req_t   dma_tt_req,
+    input logic      tt_dma_rsp_valid,
+
+    // SCRATCHPAD
+    input logic      dma_spad_r_req_valid,
+    input logic      spad_dma_r_req_ready,
+    input spad_req_t dma_spad_r_req,
+    input logic      spad_dma_r_rsp_valid,
+    input logic      dma_spad_w_req_valid,
+    input logic      spad_dma_w_req_ready,
+    input spad_req_t dma_spad_w_req,
+
+    // CLASS STATUS
+    input logic [              1:0] dma_cp_wr_pending,
+    input logic [BURST_COUNT_W-1:0] wr_class_count   [2],
+    input logic                     dma_cp_beat,
+    input logic                     line_in_ready
+);
+
+  localparam int unsigned OPEN_W = 6;
+  localparam int unsigned LEN_SLOTS = 32;
+  localparam int unsigned SLOT_W = $clog2(LEN_SLOTS);
+  localparam int unsigned LINE_SLOTS = 8;  // line queue of the write engine
+
+  default clocking cb @(posedge clk);
+  endclocking
+  // Lint sees the disable as a synchronous use of the asynchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  default disable iff (!rst_n);
+  // verilator lint_on SYNCASYNCNET
+
+  logic ar_hs;
+  logic aw_hs;
+  logic w_hs;
+  logic r_hs;
+  logic b_hs;
+
+  assign ar_hs = m_axi_arvalid && m_axi_arready;
+  assign aw_hs = m_axi_awvalid && m_axi_awready;
+  assign w_hs  = m_axi_wvalid && m_axi_wready;
+  assign r_hs  = m_axi_rvalid && m_axi_rready;
+  assign b_hs  = m_axi_bvalid && m_axi_bready;
+
+  // RESET
+  // verilator lint_off SYNCASYNCNET
+  a_quiet_in_reset :
+  assert property (disable iff (1'b0) !rst_n |->
+                   !dma_cp_op_ready && !dma_cp_ctl_ready && !tt_dma_req_ready && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !dma_cp_rsp_valid &&
+                   !dma_cp_ctl_rsp_valid && !dma_spad_r_req_valid && !dma_spad_w_req_valid);
+  // verilator lint_on SYNCASYNCNET
+
+  // ADDRESS CHANNEL FORMAT
+  a_ar_format :
+  assert property (m_axi_arvalid |->
+                   m_axi_arid == '0 && m_axi_arsize == 3'd4 && m_axi_arburst == 2'b01 &&
+                   !m_axi_arlock && m_axi_arcache == 4'b0011 && m_axi_arprot == '0 &&
+                   m_axi_arqos == '0 && m_axi_arlen < 8'd16 && m_axi_araddr[3:0] == '0);
+  a_aw_format :
+  assert property (m_axi_awvalid |->
+                   m_axi_awid == '0 && m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01 &&
+                   !m_axi_awlock && m_axi_awcache == 4'b0011 && m_axi_awprot == '0 &&
+                   m_axi_awqos == '0 && m_axi_awlen < 8'd16 && m_axi_awaddr[3:0] == '0);
+  a_ar_page :
+  assert property (m_axi_arvalid |->
+                   (13'(m_axi_araddr[11:0]) + 13'({m_axi_arlen[4:0] + 5'd1, 4'h0})) <= 13'h1000);
+  a_aw_page :
+  assert property (m_axi_awvalid |->
+                   (13'(m_axi_awaddr[11:0]) + 13'({m_axi_awlen[4:0] + 5'd1, 4'h0})) <= 13'h1000);
+
+  // HELD PAYLOADS
+  // Payloads are compared with flopped copies, because $stable on wide
+  // structs compares the wrong samples in Verilator.
+  logic                           ar_held_q;
+  logic                           aw_held_q;
+  logic                           w_held_q;
+  logic                           tt_held_q;
+  logic                           spad_r_held_q;
+  logic                           spad_w_held_q;
+  logic      [      AXI_AW+8-1:0] ar_payload_q;
+  logic      [      AXI_AW+8-1:0] aw_payload_q;
+  logic      [AXI_DW+AXI_STRBW:0] w_payload_q;
+  tt_req_t                        tt_payload_q;
+  spad_req_t                      spad_r_payload_q;
+  spad_req_t                      spad_w_payload_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_held_q     <= 1'b0;
+      aw_held_q     <= 1'b0;
+      w_held_q      <= 1'b0;
+      tt_held_q     <= 1'b0;
+      spad_r_held_q <= 1'b0;
+      spad_w_held_q <= 1'b0;
+    end else begin
+      ar_held_q     <= m_axi_arvalid && !m_axi_arready;
+      aw_held_q     <= m_axi_awvalid && !m_axi_awready;
+      w_held_q      <= m_axi_wvalid && !m_axi_wready;
+      tt_held_q     <= dma_tt_req_valid && !tt_dma_req_ready;
+      spad_r_held_q <= dma_spad_r_req_valid && !spad_dma_r_req_ready;
+      spad_w_held_q <= dma_spad_w_req_valid && !spad_dma_w_req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ar_payload_q     <= {m_axi_araddr, m_axi_arlen};
+    aw_payload_q     <= {m_axi_awaddr, m_axi_awlen};
+    w_payload_q      <= {m_axi_wdata, m_axi_wstrb, m_axi_wlast};
+    tt_payload_q     <= dma_tt_req;
+    spad_r_payload_q <= dma_spad_r_req;
+    spad_w_payload_q <= dma_spad_w_req;
+  end
+
+  a_ar_hold :
+  assert property (ar_held_q |-> m_axi_arvalid && {m_axi_araddr, m_axi_arlen} == ar_payload_q);
+  a_aw_hold :
+  assert property (aw_held_q |-> m_axi_awvalid && {m_axi_awaddr, m_axi_awlen} == aw_payload_q);
+  a_w_hold :
+  assert property (w_held_q |-> m_axi_wvalid && {m_axi_wdata, m_axi_wstrb, m_axi_wlast} == w_payload_q);
+  a_tt_hold :
+  assert property (tt_held_q |-> dma_tt_req_valid && dma_tt_req == tt_payload_q);
+  a_spad_r_hold :
+  assert property (spad_r_held_q |-> dma_spad_r_req_valid && dma_spad_r_req == spad_r_payload_q);
+  a_spad_w_hold :
+  assert property (spad_w_held_q |-> dma_spad_w_req_valid && dma_spad_w_req == spad_w_payload_q);
+
+  // OUTSTANDING BURSTS
+  // Counted from the handshakes, so these hold whatever the engines keep.
+  logic [OPEN_W-1:0] reads_open_q;
+  logic [OPEN_W-1:0] writes_open_q;
+  logic [OPEN_W-1:0] aw_shown_q;  // AW presented, B not yet taken
+  logic              aw_new;
+
+  assign aw_new = m_axi_awvalid && !aw_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open_q  <= '0;
+      writes_open_q <= '0;
+      aw_shown_q    <= '0;
+    end else begin
+      reads_open_q  <= reads_open_q + OPEN_W'(ar_hs) - OPEN_W'(r_hs && m_axi_rlast);
+      writes_open_q <= writes_open_q + OPEN_W'(aw_hs) - OPEN_W'(b_hs);
+      aw_shown_q    <= aw_shown_q + OPEN_W'(aw_new) - OPEN_W'(b_hs);
+    end
+  end
+
+  a_reads_limit :
+  assert property (reads_open_q <= OPEN_W'(MAX_BURSTS));
+  a_writes_limit :
+  assert property (writes_open_q <= OPEN_W'(MAX_BURSTS));
+  a_r_after_ar :
+  assert property (m_axi_rvalid |-> reads_open_q != '0);
+  a_b_after_aw :
+  assert property (m_axi_bvalid |-> writes_open_q != '0);
+  a_class_counts :
+  assert property (OPEN_W'(wr_class_count[0]) + OPEN_W'(wr_class_count[1]) == aw_shown_q + OPEN_W'(aw_new));
+  a_pending :
+  assert property (dma_cp_wr_pending == {wr_class_count[1] != '0, wr_class_count[0] != '0});
+
+  // BEATS PER BURST
+  // W beats follow the order in which AW addresses are presented, and each
+  // burst ends with WLAST on exactly its AxLEN-th beat. R is checked the same way.
+  logic [       3:0] aw_len_q  [LEN_SLOTS];
+  logic [       3:0] ar_len_q  [LEN_SLOTS];
+  logic [SLOT_W-1:0] aw_wr_q;
+  logic [SLOT_W-1:0] aw_rd_q;
+  logic [SLOT_W-1:0] ar_wr_q;
+  logic [SLOT_W-1:0] ar_rd_q;
+  logic [  SLOT_W:0] aw_fill_q;
+  logic [  SLOT_W:0] ar_fill_q;
+  logic [       3:0] w_beat_q;
+  logic [       3:0] r_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_wr_q   <= '0;
+      aw_rd_q   <= '0;
+      ar_wr_q   <= '0;
+      ar_rd_q   <= '0;
+      aw_fill_q <= '0;
+      ar_fill_q <= '0;
+      w_beat_q  <= '0;
+      r_beat_q  <= '0;
+    end else begin
+      if (aw_new) aw_wr_q <= aw_wr_q + 1'b1;
+      if (ar_hs) ar_wr_q <= ar_wr_q + 1'b1;
+      if (w_hs) begin
+        w_beat_q <= m_axi_wlast ? '0 : w_beat_q + 1'b1;
+        if (m_axi_wlast) aw_rd_q <= aw_rd_q + 1'b1;
+      end
+      if (r_hs) begin
+        r_beat_q <= m_axi_rlast ? '0 : r_beat_q + 1'b1;
+        if (m_axi_rlast) ar_rd_q <= ar_rd_q + 1'b1;
+      end
+      aw_fill_q <= aw_fill_q + (SLOT_W + 1)'(aw_new) - (SLOT_W + 1)'(w_hs && m_axi_wlast);
+      ar_fill_q <= ar_fill_q + (SLOT_W + 1)'(ar_hs) - (SLOT_W + 1)'(r_hs && m_axi_rlast);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_new) aw_len_q[aw_wr_q] <= m_axi_awlen[3:0];
+    if (ar_hs) ar_len_q[ar_wr_q] <= m_axi_arlen[3:0];
+  end
+
+  a_w_after_aw :
+  assert property (m_axi_wvalid |-> aw_fill_q != '0);
+  a_wlast :
+  assert property (w_hs |-> m_axi_wlast == (w_beat_q == aw_len_q[aw_rd_q]));
+  a_rlast :
+  assert property (r_hs |-> m_axi_rlast == (r_beat_q == ar_len_q[ar_rd_q]));
+  a_len_slots :
+  assert property (aw_fill_q <= (SLOT_W + 1)'(LEN_SLOTS) && ar_fill_q <= (SLOT_W + 1)'(LEN_SLOTS));
+  a_rready_open :
+  assert property (m_axi_rready |-> (ar_fill_q != '0) || m_axi_arvalid);
+
+  // OP PORT
+  logic ops_open_q;
+  logic ctl_open_q;
+  logic tt_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ops_open_q <= 1'b0;
+      ctl_open_q <= 1'b0;
+      tt_open_q  <= 1'b0;
+    end else begin
+      if (cp_dma_op_valid && dma_cp_op_ready) ops_open_q <= 1'b1;
+      else if (dma_cp_rsp_valid) ops_open_q <= 1'b0;
+      if (cp_dma_ctl_valid && dma_cp_ctl_ready) ctl_open_q <= 1'b1;
+      else if (dma_cp_ctl_rsp_valid) ctl_open_q <= 1'b0;
+      if (dma_tt_req_valid && tt_dma_req_ready) tt_open_q <= 1'b1;
+      else if (tt_dma_rsp_valid) tt_open_q <= 1'b0;
+    end
+  end
+
+  a_ready_when_idle :
+  assert property (dma_cp_op_ready |-> !dma_cp_busy);
+  a_one_op :
+  assert property (ops_open_q && !dma_cp_rsp_valid |-> !dma_cp_op_ready);
+  a_rsp_needs_op :
+  assert property (dma_cp_rsp_valid |-> ops_open_q);
+  a_stop_on_line :
+  assert property (dma_cp_rsp_valid && dma_cp_rsp.status == RSP_STOPPED |->
+                   dma_cp_rsp.next[LINE_OFFSET_W-1:0] == '0);
+  a_err_code :
+  assert property (dma_cp_rsp_valid |-> (dma_cp_rsp.status == RSP_ERROR) == (dma_cp_rsp.err != ERR_NONE));
+  a_rsp_status :
+  assert property (dma_cp_rsp_valid |-> dma_cp_rsp.status != rsp_status_e'(2'd3));
+  a_one_ctl :
+  assert property (ctl_open_q && !dma_cp_ctl_rsp_valid |-> !dma_cp_ctl_ready);
+  a_ctl_rsp_needs_req :
+  assert property (dma_cp_ctl_rsp_valid |-> ctl_open_q);
+  a_tt_rsp_needs_req :
+  assert property (tt_dma_rsp_valid |-> tt_open_q);
+  a_tt_one :
+  assert property (tt_open_q |-> !dma_tt_req_valid);
+  a_tt_during_op :
+  assert property (dma_tt_req_valid |-> dma_cp_busy);
+
+  // SCRATCHPAD
+  logic [3:0] spad_reads_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spad_reads_q <= '0;
+    end else begin
+      spad_reads_q <= spad_reads_q + 4'(dma_spad_r_req_valid && spad_dma_r_req_ready) -
+                      4'(spad_dma_r_rsp_valid);
+    end
+  end
+
+  a_spad_w_full_line :
+  assert property (dma_spad_w_req_valid |-> dma_spad_w_req.write && (&dma_spad_w_req.mask));
+  a_spad_r_is_read :
+  assert property (dma_spad_r_req_valid |-> !dma_spad_r_req.write);
+  a_spad_rsp_expected :
+  assert property (spad_dma_r_rsp_valid |-> spad_reads_q != '0);
+  a_spad_rsp_has_slot :
+  assert property (spad_dma_r_rsp_valid |-> line_in_ready);
+  a_spad_reads_reserved :
+  assert property (spad_reads_q <= 4'(LINE_SLOTS));
+
+  // STATISTICS
+  a_beat_from_data :
+  assert property (dma_cp_beat |-> $past(r_hs || w_hs));
+
+  logic unused_rsp;
+  assign unused_rsp = ^{dma_cp_rsp.ctx, dma_cp_rsp.sat};
+
+  // COVERAGE
+  c_reads_full :
+  cover property (reads_open_q == OPEN_W'(MAX_BURSTS));
+  c_writes_full :
+  cover property (writes_open_q == OPEN_W'(MAX_BURSTS));
+  c_stopped :
+  cover property (dma_cp_rsp_valid && dma_cp_rsp.status == RSP_STOPPED);
+  c_ar_at_page_end :
+  cover property (ar_hs && (13'(m_axi_araddr[11:0]) + 13'({m_axi_arlen[4:0] + 5'd1, 4'h0})) == 13'h1000);
+
+endmodule
+
+bind snr_dma snr_dma_chk u_snr_dma_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .m_axi_awvalid       (m_axi_awvalid),
+    .m_axi_awready       (m_axi_awready),
+    .m_axi_awid          (m_axi_awid),
+    .m_axi_awaddr        (m_axi_awaddr),
+    .m_axi_awlen         (m_axi_awlen),
+    .m_axi_awsize        (m_axi_awsize),
+    .m_axi_awburst       (m_axi_awburst),
+    .m_axi_awlock        (m_axi_awlock),
+    .m_axi_awcache       (m_axi_awcache),
+    .m_axi_awprot        (m_axi_awprot),
+    .m_axi_awqos         (m_axi_awqos),
+    .m_axi_wvalid        (m_axi_wvalid),
+    .m_axi_wready        (m_axi_wready),
+    .m_axi_wdata         (m_axi_wdata),
+    .m_axi_wstrb         (m_axi_wstrb),
+    .m_axi_wlast         (m_axi_wlast),
+    .m_axi_bvalid        (m_axi_bvalid),
+    .m_axi_bready        (m_axi_bready),
+    .m_axi_arvalid       (m_axi_arvalid),
+    .m_axi_arready       (m_axi_arready),
+    .m_axi_arid          (m_axi_arid),
+    .m_axi_araddr        (m_axi_araddr),
+    .m_axi_arlen         (m_axi_arlen),
+    .m_axi_arsize        (m_axi_arsize),
+    .m_axi_arburst       (m_axi_arburst),
+    .m_axi_arlock        (m_axi_arlock),
+    .m_axi_arcache       (m_axi_arcache),
+    .m_axi_arprot        (m_axi_arprot),
+    .m_axi_arqos         (m_axi_arqos),
+    .m_axi_rvalid        (m_axi_rvalid),
+    .m_axi_rready        (m_axi_rready),
+    .m_axi_rlast         (m_axi_rlast),
+    .cp_dma_op_valid     (cp_dma_op_valid),
+    .dma_cp_op_ready     (dma_cp_op_ready),
+    .dma_cp_rsp_valid    (dma_cp_rsp_valid),
+    .dma_cp_rsp          (dma_cp_rsp),
+    .dma_cp_busy         (dma_cp_busy),
+    .cp_dma_ctl_valid    (cp_dma_ctl_valid),
+    .dma_cp_ctl_ready    (dma_cp_ctl_ready),
+    .dma_cp_ctl_rsp_valid(dma_cp_ctl_rsp_valid),
+    .dma_tt_req_valid    (dma_tt_req_valid),
+    .tt_dma_req_ready    (tt_dma_req_ready),
+    .dma_tt_req          (dma_tt_req),
+    .tt_dma_rsp_valid    (tt_dma_rsp_valid),
+    .dma_spad_r_req_valid(dma_spad_r_req_valid),
+    .spad_dma_r_req_ready(spad_dma_r_req_ready),
+    .dma_spad_r_req      (dma_spad_r_req),
+    .spad_dma_r_rsp_valid(spad_dma_r_rsp_valid),
+    .dma_spad_w_req_valid(dma_spad_w_req_valid),
+    .spad_dma_w_req_ready(spad_dma_w_req_ready),
+    .dma_spad_w_req      (dma_spad_w_req),
+    .dma_cp_wr_pending   (dma_cp_wr_pending),
+    .wr_class_count      (wr_class_count),
+    .dma_cp_beat         (dma_cp_beat),
+    .line_in_ready       (u_wr.line_in_ready)
+);
