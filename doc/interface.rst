@@ -274,7 +274,10 @@ byte   field           meaning
 Ops issue in program order. An op issues only when every earlier op of
 the same class sent to each unit in its wait mask has completed. A DMA
 store completes only when its last write response has arrived. Ops of one
-class on one unit run in the order issued. The block does not check
+class on one unit run in the order issued. A unit takes a new op only after
+it has answered the previous one, and it answers only after all of that
+op's scratchpad writes have been granted, so two ops on one unit never
+overlap. The block does not check
 scratchpad hazards between units, so a program must set the wait bits that
 its data flow needs, including the DMA bit ahead of a DMA load that reads
 back memory written by an earlier store. ``COMMIT`` waits for every earlier
@@ -286,12 +289,17 @@ row 0), ``pitch`` (u16, lines from one row to the next), ``fmt`` (u8,
 of a GEMM operand). Row ``r`` starts at line ``line + r * pitch`` and element
 ``c`` of the row is at byte ``c * size`` counted from the start of that line,
 running across as many lines as the row needs. Elements are little-endian
-two's complement.
+two's complement. A pitch of 0 is legal and makes every row read the same
+lines. An op's outputs must not overlap its inputs, except that the
+optimizer may write ``r1`` in place in accumulate and ``r3 = r1`` and
+``r4 = r2`` in update. Any other overlap gives undefined results.
 
 Before an op touches memory or scratchpad, every line it reads or writes
 (rows times lines per row, through the pitch) must lie inside its class
-window ``[base, limit)`` and below the scratchpad size, or the op fails with
-``ERR_WINDOW``. A reserved field that is not zero is ignored. An op line
+window ``[base, limit)``, or the op fails with ``ERR_WINDOW``. The command
+processor clamps both window registers to the scratchpad size when it hands
+an op to a unit, so a line at or past the scratchpad size is always outside
+the window. A reserved field that is not zero is ignored. An op line
 fetched from outside the class window ends the job with ``ERR_WINDOW``.
 
 An op is checked in this order, and the first failure is the one reported:

@@ -12,10 +12,20 @@ module snr_ram_sp_chk #(
   default clocking cb @(posedge clk);
   endclocking
 
-  a_ce_known : assert property (!$isunknown(ce));
-  a_access_known : assert property (ce |-> !$isunknown({we, addr}));
-  a_addr_range : assert property (ce |-> (32'(addr) < DEPTH));
+  a_ce_known :
+  assert property (!$isunknown(ce));
+  a_access_known :
+  assert property (ce |-> !$isunknown({we, addr}));
+  a_addr_range :
+  assert property (ce |-> (32'(addr) < DEPTH));
 
 endmodule
 
-bind snr_ram_sp snr_ram_sp_chk #(.DEPTH(DEPTH)) u_snr_ram_sp_chk (.*);
+bind snr_ram_sp snr_ram_sp_chk #(
+    .DEPTH(DEPTH)
+) u_snr_ram_sp_chk (
+    .clk (clk),
+    .ce  (ce),
+    .we  (we),
+    .addr(addr)
+);

@@ -8,10 +8,17 @@ module snr_reset_sync_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  a_assert_with_input : assert property (!rst_in_n |-> !rst_out_n);
-  a_release_after_two : assert property (rst_in_n && !rst_out_n && $past(rst_in_n) |=> rst_out_n);
-  a_no_early_release : assert property ($rose(rst_out_n) |-> $past(rst_in_n));
+  a_assert_with_input :
+  assert property (!rst_in_n |-> !rst_out_n);
+  a_release_after_two :
+  assert property (rst_in_n && !rst_out_n && $past(rst_in_n) |=> rst_out_n);
+  a_no_early_release :
+  assert property ($rose(rst_out_n) |-> $past(rst_in_n));
 
 endmodule
 
-bind snr_reset_sync snr_reset_sync_chk u_snr_reset_sync_chk (.*);
+bind snr_reset_sync snr_reset_sync_chk u_snr_reset_sync_chk (
+    .clk      (clk),
+    .rst_in_n (rst_in_n),
+    .rst_out_n(rst_out_n)
+);

@@ -13,12 +13,18 @@ module snr_rr_arb_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
+  // Lint sees the disable as a synchronous use of the asynchronous reset.
+  // verilator lint_off SYNCASYNCNET
   default disable iff (!rst_n);
+  // verilator lint_on SYNCASYNCNET
 
   // GRANT SHAPE
-  a_onehot : assert property ($onehot0(gnt));
-  a_subset : assert property ((gnt & ~req) == '0);
-  a_work_conserving : assert property ((req != '0) |-> (gnt != '0));
+  a_onehot :
+  assert property ($onehot0(gnt));
+  a_subset :
+  assert property ((gnt & ~req) == '0);
+  a_work_conserving :
+  assert property ((req != '0) |-> (gnt != '0));
 
   // FAIRNESS
   // A waiting requester sees at most N-1 other grants taken before its own.
@@ -35,9 +41,18 @@ module snr_rr_arb_chk #(
       end
     end
 
-    a_fair : assert property (wait_q < WAIT_W'(N));
+    a_fair :
+    assert property (wait_q < WAIT_W'(N));
   end
 
 endmodule
 
-bind snr_rr_arb snr_rr_arb_chk #(.N(N)) u_snr_rr_arb_chk (.*);
+bind snr_rr_arb snr_rr_arb_chk #(
+    .N(N)
+) u_snr_rr_arb_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .req    (req),
+    .advance(advance),
+    .gnt    (gnt)
+);

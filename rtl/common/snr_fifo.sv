@@ -2,7 +2,7 @@
 module snr_fifo #(
     parameter  int unsigned DEPTH   = 2,
     parameter  int unsigned WIDTH   = 8,
-    parameter  type         T       = logic [WIDTH-1:0],
+    parameter  type         T       = logic                           [WIDTH-1:0],
     localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -19,7 +19,7 @@ module snr_fifo #(
 
   localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
 
-  T                   mem_q  [DEPTH];
+  T                   mem_q    [DEPTH];
   logic [  PTR_W-1:0] wr_ptr_q;
   logic [  PTR_W-1:0] rd_ptr_q;
   logic [COUNT_W-1:0] count_q;

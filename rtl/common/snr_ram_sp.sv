@@ -12,9 +12,8 @@ module snr_ram_sp #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  localparam int unsigned MACRO_MAX_BITS = 4096;  // larger arrays go to macros
-
 `ifdef SNR_ASAP7
+  localparam int unsigned MACRO_MAX_BITS = 4096;  // larger arrays go to macros
   localparam bit USE_MACRO = (DEPTH * WIDTH) > MACRO_MAX_BITS;
 `else
   localparam bit USE_MACRO = 1'b0;
@@ -31,12 +30,12 @@ module snr_ram_sp #(
     localparam int unsigned PAD_ADDR_W = MACRO_ADDR_W + ROW_W;
     localparam int unsigned PAD_WIDTH = TILE_COLS * MACRO_WIDTH;
 
-    logic [PAD_ADDR_W-1:0]   addr_pad;
-    logic [  ROW_W-1:0]      row_sel;
+    logic [  PAD_ADDR_W-1:0] addr_pad;
+    logic [       ROW_W-1:0] row_sel;
     logic [MACRO_ADDR_W-1:0] macro_addr;
-    logic [ PAD_WIDTH-1:0]   wdata_pad;
-    logic [  ROW_W-1:0]      row_sel_q;
-    logic [ PAD_WIDTH-1:0]   row_rdata [TILE_ROWS];
+    logic [   PAD_WIDTH-1:0] wdata_pad;
+    logic [       ROW_W-1:0] row_sel_q;
+    logic [   PAD_WIDTH-1:0] row_rdata  [TILE_ROWS];
 
     assign addr_pad   = PAD_ADDR_W'(addr);
     assign row_sel    = addr_pad[PAD_ADDR_W-1:MACRO_ADDR_W];

@@ -1,0 +1,153 @@
+Optimizer
+=========
+
+The optimizer (``snr_opt``) runs the two optimizer ops of the training
+program: accumulate, which adds a micro-batch gradient into the INT32
+gradient accumulator, and update, which applies scaled SGD with momentum to
+a Q16.16 master and writes the new master, the new momentum and the INT16
+working copy. The arithmetic is the one in the interface specification,
+section "Optimizer arithmetic". This note covers how the unit walks its
+operands, the choices the specification leaves to the unit, and its timing.
+
+Structure
+---------
+
+An op covers ``count`` elements in line groups of 32. A group is split into
+two slices of 16 elements, one INT32 line of each operand. The unit is a
+pipeline of four parts joined by small queues:
+
+* The reader requests, slice by slice, the gradient line ``r0``, then the
+  accumulator or master line ``r1``, then (update only) the momentum line
+  ``r2``. Accumulate with FIRST set reads only ``r0``.
+* The read responses are gathered into a slice and queued (three slices).
+* Four lanes take a slice in four beats, four elements a beat. Each lane is
+  a ten-stage pipeline with four 32 x 32 multipliers, each split into four
+  17 x 17 partial products and a sum, so no stage holds more than one
+  multiply or one wide add.
+* The results are packed into lines and queued (three slices), and the
+  writer sends them to the scratchpad in order: the accumulator or new
+  master line, the new momentum line, and at the end of each group the
+  working copy line, which holds all 32 elements of the group.
+
+Credits keep every queue from overflowing. A slice is read only when its
+slot in the read queue is free, and it enters the lanes only when a slot in
+the result queue is reserved for it, so the lanes never stall.
+
+Ports
+-----
+
+==========================  =====  ==============================================
+port                        dir    use
+==========================  =====  ==============================================
+``cp_opt_op_*``             in     op, valid/ready, taken only while idle
+``cp_opt_stop``             in     stop at the next group boundary
+``opt_cp_rsp_*``            out    one-cycle response per op
+``opt_spad_r_*``            out    scratchpad read port (``OPT_R``)
+``opt_spad_w_*``            out    scratchpad write port (``OPT_W``)
+``cp_opt_lr/mu/scale``      in     active configuration, latched when the op is taken
+``cp_opt_train_start``      in     clears the norm register and its flag
+``opt_cp_norm``             out    64-bit gradient norm register
+``opt_cp_norm_sat``         out    sticky, set when the norm saturates
+``opt_cp_busy``             out    an op is in the unit
+==========================  =====  ==============================================
+
+Op handling
+-----------
+
+When an op is taken, the unit spends two cycles on checks and then either
+answers with an error or starts reading. The checks, in this order:
+
+* ``ERR_BAD_OP`` for a subop other than 0 or 1, a count of 0, or an update
+  whose ``r5.frac`` is above 16.
+* ``ERR_WINDOW`` if any line of the whole op's footprint lies outside
+  ``[win_base, win_limit)``. The footprint is ``ceil(count / 16)`` lines from
+  ``r0.line`` and from ``r1.line`` for accumulate (also with FIRST), and
+  ``ceil(count / 16)`` lines from ``r0`` to ``r4`` and ``ceil(count / 32)``
+  lines from ``r5`` for update. It does not depend on the start group.
+
+The job class is not checked here, because the command processor rejects an
+optimizer op in an inference program before it issues. An error response
+carries ``next`` equal to the start group and changes nothing.
+
+Work runs from group ``start``. A start at or past the last group answers
+done at once with ``next`` equal to the number of groups. Elements at or
+past ``count`` are never written, and lines that hold none of the op's
+elements are neither read nor written. The working copy line of a group is
+written once, with a full mask unless the count ends inside it.
+
+Stop is a level. The reader checks it before it presents the first line of
+a group, and a group whose first line has been presented is always read,
+computed and written to its end. The unit then waits until every write of
+the op has been taken by the scratchpad and answers ``RSP_STOPPED`` with
+``next`` set to the first group not started, or ``RSP_DONE`` if no group
+was left. The context field of the response is always 0.
+
+The ``sat`` bit of a response is set if any element written by that run of
+the op saturated in any step of the arithmetic, or if the norm register
+saturated during it. Flags from elements past ``count`` are dropped.
+
+Norm register
+-------------
+
+The norm register gains ``gs^2`` for every element that an update writes,
+four elements a cycle, and saturates at ``2^64 - 1``. Saturation also sets
+the sticky ``opt_cp_norm_sat``. Both are cleared by reset and when a
+training job starts. The last addition of an op lands before its response.
+
+Operand overlap
+---------------
+
+The reader runs ahead of the writer by up to three slices, so reads of a
+later group can be taken before the writes of an earlier group. The outputs
+of an op may therefore coincide exactly with its inputs (``r1`` read and
+written by accumulate, ``r3 = r1`` and ``r4 = r2`` for an in-place update),
+because each slice reads its own lines before it writes them. Any other
+overlap between an output array and an input array of the same op gives a
+result that depends on timing, and programs must avoid it.
+
+Timing
+------
+
+At 320 MHz every stage holds at most one 17 x 17 multiply, one 66-bit add
+or shift, or one add followed by a saturation compare. An error is answered
+three cycles after the op is taken. With no scratchpad backpressure an update of 1,024 elements (32 groups)
+takes 374 cycles from the accept to the response, 11.7 cycles a group. The
+limit is the three result slots against the round trip of a slice from the
+lanes through the writer, about 17 cycles.
+
+Assertions
+----------
+
+``snr_opt_chk`` is bound to ``snr_opt`` and checks one op in flight and one
+response per op, ``RSP_STOPPED`` only after stop, no scratchpad request while
+idle or in reset, held scratchpad requests that do not change, reads and
+writes inside the op's window, no empty write mask, no push into a full
+queue, and a norm register that only grows between training starts.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/opt`` is a C++ Verilator harness around
+``snr_opt`` with a scratchpad model that answers reads exactly four cycles
+after the handshake and takes writes under random backpressure on both
+ports. Every op is also run on the reference model (``dv/model``) over the
+same groups, and the whole scratchpad, the response, the norm register and
+its flag are compared after each op. It runs from random initial state with
+assertions on and seed 1. Its phases are:
+
+* counts from 1 to 256 around every slice and group edge, for accumulate
+  (with and without FIRST) and update;
+* eight single-element cases that each saturate in exactly one step
+  (gradient scaling, both ``mulq`` products, the new momentum, the new
+  master, the working copy, the norm and the accumulator);
+* 300 random ops with random counts, placements, start groups, binary
+  points, configuration values and backpressure, a third of the updates in
+  place, with training starts between them;
+* 40 ops stopped at random times and resumed from the returned group until
+  done;
+* every error case;
+* ten resets in the middle of an update, each followed by an op presented in
+  the first cycle after reset;
+* the rate measurement above.
+
+The testbench passes (``make -C dv/unit/opt run``).
