@@ -1,0 +1,303 @@
+Training workload
+=================
+
+The reference workload is one training step of a pre-LN decoder layer,
+written as a program in the op format of the interface specification and
+run as one training job. The same builder produces the program for both
+builds. Only the chunk sizes and what stays resident in the scratchpad
+differ, so the small build runs the same layer with more DMA traffic.
+
+The builder is a small C++ library in ``dv/step`` (``step_case``,
+``step_builder``, ``step_program``) that the top-level testbench can link.
+``step_main`` runs the program on the reference model through the model's
+register interface, as a host driver would.
+
+The layer
+---------
+
+========================  =====================================================
+item                      value
+========================  =====================================================
+tokens T, width D         128, 256 (reference case), 32, 64 (mini case)
+heads                     4 of 64 (mini: 2 of 32)
+feed-forward              1,024 wide (mini: 256), GELU, no biases
+frozen weights            Wq, Wk, Wv, Wo, W1, W2, INT8 with a per-tensor scale
+adapters                  rank 16 on all six, ``W + a b^T``
+trainable tensors         12 adapter factors, gamma and beta of both norms
+loss                      ``(k / 2) * sum (y - t)^2`` per micro-batch, ``k = 1``
+target                    the input shifted by one position
+micro-batches per step    2
+========================  =====================================================
+
+The forward pass is ``n1 = LN1(x)``, ``q, k, v = n1 W + (n1 a) b^T``, causal
+attention with scores scaled by ``1/sqrt(64)``, ``h1 = x + ctx Wo + ...``,
+``n2 = LN2(h1)``, ``z = n2 W1 + ...``, ``y = h1 + GELU(z) W2 + ...``. The
+factor ``a`` is stored as (in x 16) and ``b`` as (out x 16), the transpose
+of the usual up-projection. With both factors 16 columns wide, every
+weight gradient is (rows x 16) INT32, one 64-byte line per row, so any run
+of gradient rows is a contiguous run of the flat accumulator that the
+optimizer works on.
+
+A case (``dv/tests/cases/step``) holds the INT8 weights and their scales
+as ``m * 2^-k``, the initial INT16 working copies of the trainable tensors,
+and four sequences of ``T + 1`` vectors from a first-order autoregressive
+process with correlation 0.9, so the next vector is mostly a copy of the
+current one. Step ``s`` uses sequences ``2s`` and ``2s + 1`` modulo four.
+The generator is committed beside the files and reproduces them bit for
+bit.
+
+Program
+-------
+
+One step is one descriptor. The program is preloaded from memory to the
+first lines of the training window and ends in ``COMMIT``.
+
+1. Load the four function tables and, in the large build, every working
+   copy.
+2. For each micro-batch, copy its sequence into the spill rows, then run
+   the passes below. Micro-batch 0 is written out with ``FIRST`` on its
+   accumulate ops, and the remaining micro-batches reuse a second copy
+   without it.
+3. For each trainable tensor, stream master, momentum and accumulated
+   gradient through the optimizer update in chunks, and store the new
+   master, momentum and working copy through their versioned entries.
+4. ``COMMIT``.
+
+The passes of one micro-batch:
+
+==================  ==========================================================
+pass                work
+==================  ==========================================================
+LN1 and Q, K, V     by row chunk: LayerNorm, ``u = n1 a``, ``n1 W + u b^T``
+attention           by head: scores (A x B^T), causal softmax, ``P V``
+output and FFN      by row chunk: output projection, residual, LN2, FFN in
+                    column chunks with INT32 running sums, residual, MSE
+FFN backward        by row chunk: ``dg`` (A x B^T), ``dz = dg * GELU'``,
+                    ``dn2`` (A x B^T), LN2 backward, residual, ``dc``
+attention backward  by head: scores and softmax again, ``dP``, softmax
+                    backward, ``dQ``, then ``dV = P^T dC`` and ``dK = dS^T Q``
+                    (A^T x B) by key chunk
+Q, K, V backward    by row chunk: ``dn1`` as the sum of six A x B^T products
+weight gradients    A^T x B over all T rows with INT32 output and ``GRAD``,
+                    then optimizer accumulate; gamma and beta as
+                    ``ones^T (dn * xhat)`` and ``ones^T dn``
+==================  ==========================================================
+
+Activations that a later pass needs go to one spill entry, one row per
+token with a slot per tensor, so every pass addresses the rows of any
+tensor with one loop index. LayerNorm outputs are not kept. The weight
+gradients of the adapters on Q, K, V and W1 rebuild ``gamma * xhat + beta``
+from the saved ``xhat``. ``P`` is computed again in the backward pass, so
+no T x T matrix survives a head. The ones operand of the column sums is a
+single line read with a pitch of 0.
+
+Loops step argument registers, which only offset memory addresses, so
+every view that changes inside a loop must live in memory. A register is
+stepped by each loop that indexes it and wound back after that loop by a
+one-pass ``LOOP`` on the idle counter, which returns it to 0. Micro-batch 0
+is written out on its own because ``FIRST`` is a field of the op line. With
+two micro-batches the second copy runs once, so the row and head loops and
+the chunk loops inside them get both counters. With more, the micro-batch
+loop takes one counter and the chunk loops are unrolled.
+
+Wait masks
+~~~~~~~~~~
+
+The builder walks the program as the sequencer runs it, loops and argument
+registers included, and takes from each op line the scratchpad lines and
+the memory bytes (per tensor entry) that it reads and writes. An op gets
+the bit of every unit that ran an earlier op touching the same lines or
+bytes (read after write, write after read, write after write), unless that
+op is already known to be complete because a later op waited on its unit.
+Memory conflicts put the DMA bit on a load that reads what an earlier
+store wrote. Same-unit pairs get the bit too, because the specification
+promises issue order on a unit but not that one op ends before the next
+one starts.
+
+Memory and tensor table
+-----------------------
+
+=======  =========  ===========  ===============================================
+entry    kind       address      holds
+=======  =========  ===========  ===============================================
+0        scratch    0x0020_0000  function table images and the ones line
+1        scratch    0x0030_0000  sequences of the step, one per micro-batch
+2        scratch    0x0040_0000  frozen weights, row-major, 4 KiB aligned
+3        scratch    0x0100_0000  spill rows, ``T + 1`` rows
+4        scratch    0x0080_0000  gradient accumulators, when not resident
+8-55     versioned  0x0400_0000  per trainable tensor: master, momentum and
+                                 working copy, in that order
+=======  =========  ===========  ===============================================
+
+The training ring is at 0x0001_0000 with four slots, and the program image
+at 0x0010_0000. Masters start as the working copies shifted to 16 fraction
+bits, momenta at 0, and version 0 is committed.
+
+Scratchpad plan
+---------------
+
+====================  =======================  ======================
+item                  large build              small build
+====================  =======================  ======================
+training window       lines 0-24,575, 1.5 MiB  lines 0-3,583, 224 KiB
+inference window      the remaining 512 KiB    the remaining 32 KiB
+row chunk             64                       16
+FFN column chunk      256                      64
+query, key chunk      128                      32
+projection columns    256                      128
+weight-gradient rows  all                      64
+optimizer chunk       16,384 elements          1,024 elements
+working copies        resident (288 KiB)       loaded per use
+accumulators          resident (292 KiB)       in memory, entry 4
+program               700 op lines             978 op lines
+ops per step          1,230                    12,616
+peak live data        15,179 lines (949 KiB)   1,595 lines (100 KiB)
+====================  =======================  ======================
+
+Buffers are handed out next-fit, so a released buffer is not reused at once
+and the DMA that refills it does not wait for its last reader. Running sums
+alternate between two buffers, because the specification does not say
+whether a vector op may write the lines it reads.
+
+Binary points
+-------------
+
+A GEMM takes INT16 operands with a binary point of 0, so the program
+tracks each tensor's binary point and folds it, the INT8 scale and
+``1/sqrt(64)`` into ``m0`` and ``out_shift``. ``step_main grad --headroom``
+prints the peak of every op result against its format range. Each INT16
+binary point leaves 1.4 to 2.7 bits above the largest value measured on the
+reference case, for growth over the twenty steps. ``P`` and the GELU derivative are bounded by
+the functions themselves and get the most fraction bits that hold their
+maximum. Any saturation in a backward op sets the step-invalid flag and the
+step is discarded, so an overflow there cannot pass unnoticed.
+
+==========================  ======  ========  ================================
+tensor                      format  fraction  reason
+==========================  ======  ========  ================================
+input x                     INT16   12        ``|x| < 8`` by construction
+LN outputs and ``xhat``     INT16   11        peak 4.5
+``rstd``                    INT32   16        Q16.16, as the unit makes it
+adapter products ``x a``    INT16   11        peak 3.9
+q, k, v                     INT16   11        peak 4.8
+scores                      INT16   11        peak 4.5
+P                           INT16   14        ``P = 1`` on the first row
+context                     INT16   11        peak 4.1
+attention output            INT16   12        peak 1.7
+h1, z, GELU                 INT16   11        peak 4.5
+GELU derivative             INT16   14        at most 1.13
+INT32 partial sums, y       INT32   16        loaded exactly as Q16.16
+dy                          INT16   12        peak 3.0
+dg, dz, dn2                 INT16   13        peak 1.1 to 1.4
+dh1, dc, dS                 INT16   12        peak 2.0 to 3.1
+``d b`` for W2, W1, o, k    INT16   12        peak 0.9 to 2.8
+``d b`` for v               INT16   11        peak 3.2
+``d b`` for q               INT16   14        peak 0.6
+dP                          INT16   8         peak 37
+dQ                          INT16   13        peak 1.2
+dK                          INT16   11        peak 5.3
+dV                          INT16   10        peak 8.5
+dn1                         INT16   10        peak 7.8
+``dn1 * xhat1``             INT16   9         peak 17
+``dn2 * xhat2``             INT16   10        peak 5.3
+gradients                   INT32   20 to 24  2.9 to 3.9 bits spare after one
+                                              micro-batch
+==========================  ======  ========  ================================
+
+The vector unit loads every operand into Q16.16. For linear functions
+(add, multiply by a fixed operand, convert, LayerNorm and softmax
+backward), an operand whose binary point is past 16 is declared with a
+smaller one, and the result with the same offset, so no bits are dropped.
+
+The accumulated gradient binary points are 21 and 21 (LN1 gamma, beta), 24
+and 23 (q), 23 and 23 (k), 21 and 21 (v), 20 and 20 (o), 21 and 22 (LN2
+gamma, beta), 22 and 22 (W1 adapters) and 20 and 20 (W2 adapters), for
+factors a and b in that order.
+
+Function tables
+---------------
+
+Each segment holds the chord moved down by half its largest error, so the
+error of a segment is spread evenly on both sides of the function.
+
+==========  ==============  ========  =======  ========
+table       range           segment   below    above
+==========  ==============  ========  =======  ========
+exp         [-8, 0)         1/8       zero     clamp
+reciprocal  [1, 2)          1/64      clamp    clamp
+rsqrt       [1, 4)          1/16      clamp    clamp
+GELU        [-4, 4)         1/8       zero     identity
+==========  ==============  ========  =======  ========
+
+GELU is the erf form. LayerNorm uses ``eps = 2^-16``, one Q16.16 step.
+
+Optimizer settings
+------------------
+
+Learning rate ``2^-7``, momentum 0.9 (58,982 in Q16.16) and gradient scale
+``2^-8``. The rate was picked from ``2^-5``, ``2^-7``, ``2^-9`` and
+``2^-11``: ``2^-5`` diverged and saturated from step 4 on, and the two
+smallest rates lowered the loss by only 27% and 13% in twenty steps.
+
+Checks
+------
+
+========  ====================================================================
+target    what it runs
+========  ====================================================================
+run       One step of the mini and the reference case on the small build. The
+          step must commit with no step flag, a nonzero loss that did not
+          saturate, and a changed master for every trainable tensor. The
+          same step then runs on a second model with the four units working
+          side by side, each advancing its op by random numbers of work
+          units under the wait masks, and the scratchpad, every tensor
+          region and the loss, norm and flags must match the first run bit
+          for bit. Finally the run with every wait mask cleared must not
+          match, which shows that the interleaving can catch a missing bit.
+grad      One step of the reference case on each build. The accumulators
+          are read after the step and converted with their binary points,
+          and ``dv/step/grad_check.py`` compares them with the NumPy float64
+          layer on the dequantized weights and inputs, summed over the same
+          micro-batches. A tensor fails above a normalized error of 2^-7,
+          and so does the loss.
+train20   Twenty steps of the reference case on the large build. Every step
+          must commit, and the loss of the last two steps must be below
+          that of the first two, which see the same sequences.
+========  ====================================================================
+
+``train20`` writes ``train.log``, one line per step: the step, the outcome,
+the loss and norm registers, then for every trainable tensor its name and
+the FNV-1a checksums of its committed master, momentum and working copy.
+The testbench can compare the same lines from the RTL bit for bit.
+
+Results
+-------
+
+Measured on the model. The RTL has not run this program yet.
+
+==========  ===============================  =================================
+target      figure                           result
+==========  ===============================  =================================
+grad        worst normalized error, large    2^-8.97 (``q_b``), target 2^-7
+grad        worst normalized error, small    2^-8.97 (``q_b``), target 2^-7
+grad        best normalized error            2^-11.5 (LN2 gamma)
+grad        loss against NumPy               2.3e-4 relative
+run         interleaved runs, both cases     bit-identical, 2 seeds each
+train20     loss, steps 0-1 to 18-19         58,493 to 34,186 (-41.6%)
+train20     steps committed                  20 of 20
+==========  ===============================  =================================
+
+The per-tensor figures of ``grad`` lie between 2^-11.5 and 2^-8.97 on both
+builds. The attention factors (q, k) are worst, because their gradients
+pass through softmax backward, where ``dS`` is small next to the INT16 range
+of ``P`` and ``dP``.
+
+Running the program elsewhere
+-----------------------------
+
+``build_step`` returns a ``StepImage`` with everything a host writes before
+the first step: memory segments, tensor-table entries, ring, windows,
+configuration and the descriptor. ``step_inputs`` gives the input entry of
+each step. The testbench applies these through its own register and memory
+calls, rings the doorbell once per step and reads the same registers and
+committed regions as ``step_main``.
