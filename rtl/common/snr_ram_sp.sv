@@ -1,4 +1,4 @@
-// Single-port RAM wrapper with a one-cycle read latency.
+// Single-port RAM wrapper with a one-cycle read latency and held read data.
 module snr_ram_sp #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
@@ -66,7 +66,26 @@ module snr_ram_sp #(
       end
     end
 
-    assign rdata = row_rdata[row_sel_q][WIDTH-1:0];
+    // The macros drive their outputs on every enabled cycle, writes included,
+    // while the flop array holds its last read. A hold register gives the
+    // macro path the same contract.
+    logic             read_q;
+    logic [WIDTH-1:0] macro_rdata;
+    logic [WIDTH-1:0] hold_q;
+
+    assign macro_rdata = row_rdata[row_sel_q][WIDTH-1:0];
+
+    always_ff @(posedge clk) begin
+      read_q <= ce && !we;
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_q) begin
+        hold_q <= macro_rdata;
+      end
+    end
+
+    assign rdata = read_q ? macro_rdata : hold_q;
 
   end else begin : g_flop
     // BEHAVIOURAL ARRAY

@@ -1,0 +1,389 @@
+Vector unit
+===========
+
+The vector unit runs the row functions of the interface specification (add,
+sub, mul, scale, convert, softmax forward and backward, LayerNorm forward
+and backward, GELU, MSE and table load) over ``VEC_LANES`` lanes, 16 in the
+large build and 4 in the small one. Every lane computes in Q16.16. A row is
+processed in one to three passes, and each pass reads the row again from
+scratchpad, so the unit keeps no row buffer and a row is the unit of
+preemption.
+
+We split the unit into these modules, all under ``rtl/vec``:
+
+==================  =========================================================
+module              job
+==================  =========================================================
+``snr_vec``         top, with the port list of ``u_vec`` in the block top
+``snr_vec_ctrl``    op port, field and window checks, bank latch, response
+``snr_vec_walk``    row, pass and chunk walk, used twice
+``snr_vec_rd``      read requests, response queue and per-stream line holds
+``snr_vec_seq``     row sequencer: issues chunks into the lanes, handles stop
+``snr_vec_lane``    one lane: load, pre-add, table lookup, three multipliers,
+                    store
+``snr_vec_tidx``    table index, interpolation fraction and range policy
+``snr_vec_mul``     pipelined signed multiplier from 17 x 17 partial products
+``snr_vec_red``     row reductions and the MSE loss register
+``snr_vec_norm``    per-row scalar math and the reciprocal and rsqrt lookups
+``snr_vec_tables``  table bank state, image load, reciprocal and rsqrt RAMs
+``snr_vec_wasm``    write assembly and the write port
+``snr_vec_pkg``     local types, function decode and fixed-point helpers
+==================  =========================================================
+
+Data flow
+---------
+
+A row is cut into chunks of ``VEC_LANES`` elements. Chunk ``c`` holds
+elements ``c * VEC_LANES`` to ``c * VEC_LANES + VEC_LANES - 1``, and because
+a lane count times an element size always divides 64 bytes, a chunk never
+spans two lines.
+
+The read side walks the op ahead of the lanes and requests each line once,
+in the order the lanes will need it. Responses go into an eight-line queue,
+and each request reserves its place there before it is sent, because the
+read port has no backpressure. A loader moves lines from the queue into
+two-line holds, one per stream (refs ``r0``, ``r1`` and ``r2``) and one for
+single lines (the rstd line of LayerNorm backward and table images). The
+issue side takes a chunk when the holds of its streams are filled, picks each
+lane's element out of the held lines, and frees a hold entry after the last
+chunk of that line.
+
+The lanes are one fixed pipeline of 20 stages. All stages move together on
+the ``adv`` signal, which drops only when the write queues are nearly full.
+Results leave the lanes in chunk order, are packed into whole lines and
+queued for the write port, one queue per output ref and one for rstd lines.
+
+A pass that needs per-row scalars (the max, a sum, mean, variance,
+reciprocal or rsqrt) waits at its first chunk until ``snr_vec_norm`` has
+computed them from the reductions of the pass before. The first pass of the
+next row does not need them, so it follows the last pass of the current row
+without a gap. The scalars of a row stay in their registers until every chunk
+that uses them has left the lanes.
+
+Passes
+------
+
+===============  ======  ===============================  ====================
+function         passes  streams read per pass            reduced per pass
+===============  ======  ===============================  ====================
+add, sub, mul    1       ``r0 r1``                        none
+scale, convert   1       ``r0``                           none
+MSE              1       ``r0 r1``                        sum of ``d^2``
+GELU             1       ``r0``                           none
+softmax fwd      3       ``r0``, ``r0``, ``r0``           max, sum of ``e``
+softmax bwd      2       ``r0 r1``, ``r0 r1``             sum of ``g``
+LayerNorm fwd    3       ``r0``, ``r0``, ``r0 r1 r2``     sum, min and max of
+                                                          ``x``, then ``V``
+LayerNorm bwd    2       ``r0 r1 r2``, ``r0 r1 r2``       ``A`` and ``B``
+===============  ======  ===============================  ====================
+
+Results are written only in the last pass. LayerNorm backward reads its rstd
+line just before its last pass. LayerNorm forward writes its rstd line when
+``rstd`` is known, before the last pass of the row starts.
+
+In softmax with CAUSAL set, only chunks holding a valid element are read.
+The passes before the last walk only those chunks, and the last pass walks
+every chunk of the row and writes zeros past the valid elements. A
+row with no valid element, or with ``S <= 0``, is written as zeros without
+lookups.
+
+A row of LayerNorm forward is all-equal when the minimum and the maximum of
+its elements are equal. This is the specification's rule, since it then
+gives ``mean = x_0``.
+
+Ports
+-----
+
+===========================  ===  ==============================================
+port                         dir  meaning
+===========================  ===  ==============================================
+``cp_vec_op_valid``          in   an op is offered
+``vec_cp_op_ready``          out  the unit is idle and takes the op
+``cp_vec_op``                in   ``unit_op_t``
+``cp_vec_stop``              in   stop at the next row boundary
+``vec_cp_rsp_valid``         out  one-cycle pulse with the answer
+``vec_cp_rsp``               out  ``unit_rsp_t``
+``vec_spad_r_req_*``         out  read requests, one line each
+``spad_vec_r_rsp_*``         in   read data, ``SPAD_RD_LAT`` cycles after grant
+``vec_spad_w_req_*``         out  whole-line writes, byte mask all ones
+``cp_vec_train_start``       in   clears the loss register and its flag
+``vec_cp_loss``              out  64-bit loss register
+``vec_cp_loss_sat``          out  sticky loss saturation flag
+``vec_cp_table_status``      out  as the ``TABLE_STATUS`` register
+``vec_cp_busy``              out  an op is in flight
+===========================  ===  ==============================================
+
+Op port
+-------
+
+The unit takes an op whenever it is idle. ``vec_cp_op_ready`` is low during
+reset and in the first cycle after it. The answer is a single-cycle pulse on
+``vec_cp_rsp_valid`` and the command processor must take it. ``RSP_DONE``
+and ``RSP_STOPPED`` are given only after every write of the op is granted.
+
+Checks are made in this order, and the first that fails answers the op with
+no scratchpad access:
+
+#. function code above 11: ``ERR_BAD_OP``
+#. MSE in an inference op: ``ERR_CLASS``
+#. ``rows`` or ``cols`` zero, or a ``fmt`` above 2 in a ref the function
+   uses (element refs and rstd refs, not the image ref of a table load):
+   ``ERR_BAD_OP``
+#. table load with ``c0`` above 3: ``ERR_BAD_OP``
+#. any line of a used ref outside ``[win_base, win_limit)``: ``ERR_WINDOW``
+#. a needed table whose latched bank is not valid: ``ERR_NO_TABLE``
+
+The window check covers rows 0 to ``rows - 1`` of every ref, whatever the
+start row. A ref read as one row (``r1`` with BCAST1 or in LayerNorm,
+``r2`` with BCAST2 or in LayerNorm forward) covers one row. The rstd refs
+(``r5`` of LayerNorm forward, ``r4`` of LayerNorm backward) cover one line per
+row, and the image ref of a table load covers its header line. The extents
+are computed one ref a cycle through a two-stage pipeline with 16 x 16
+products.
+
+Stop and resume
+~~~~~~~~~~~~~~~
+
+``cp_vec_stop`` is sampled in every cycle from the one in which the op is
+taken, and once seen it holds for the rest of the op. It takes effect only
+where a row would start: every row already started completes with all its
+writes, and then the unit answers ``RSP_STOPPED`` with ``next`` set to the
+first row not started. If no row is left the answer is ``RSP_DONE``. A
+table load is one work unit and ignores stop.
+
+An op latches, for each table, the active bank of its class when it first
+starts. The banks travel in ``ctx``:
+
+=========  =================================================
+ctx bit    meaning
+=========  =================================================
+7          1 on a resume, 0 at first issue
+6..4       zero
+3..0       latched bank of table ``t`` in bit ``t``
+=========  =================================================
+
+An op with bit 7 clear latches the active banks. An op with bit 7 set uses
+the banks in bits 3..0 and still fails with ``ERR_NO_TABLE`` if one it needs
+is not valid. ``RSP_STOPPED`` returns ``ctx`` with bit 7 set. ``RSP_DONE``
+and ``RSP_ERROR`` return ``ctx`` of zero, and ``next`` then holds ``rows``
+and has no meaning. An op whose ``start`` is ``rows`` or more answers
+``RSP_DONE`` without any access.
+
+Errors during a run
+~~~~~~~~~~~~~~~~~~~
+
+The only error found after the checks is ``v <= 0`` in LayerNorm forward.
+That row and the rows after it are not written (nor is that row's rstd), the
+rows before it are complete, and the answer is ``ERR_BAD_OP``.
+
+Saturation
+~~~~~~~~~~
+
+``sat`` is set when any clamp of the specification changes a value in an op:
+every ``sat_32``, ``sat_48`` and ``sat_out``, including element loads, table
+lookups and the clamp above a table's range, and also the
+``min(V, 2^47 - 1)`` clamp of LayerNorm forward. Only computations that the
+specification makes count, which means masked elements of a causal row, a
+zero-variance row's mean product and the output of a row written as zeros
+never set it. The range policies zero and identity are not clamps. The loss
+register saturating in an MSE op sets both the loss flag and ``sat``. In an
+``RSP_ERROR`` answer ``sat`` has no meaning: the job ends and its step is
+discarded, so the flag is never seen at the block's ports.
+
+Function tables
+---------------
+
+Each class has two banks of each of the four tables. Entries live behind the
+RAM wrapper, addressed by ``{class, bank, entry}`` (256 words):
+
+==============  =======================  ===========  ======================
+table           copies                   word         ASAP7 build
+==============  =======================  ===========  ======================
+exp             one per lane             v, d         one macro per lane
+GELU            one per lane             v, d, w, e   one macro per lane
+reciprocal      one                      v, d         one macro
+rsqrt           one                      v, d         one macro
+==============  =======================  ===========  ======================
+
+Headers (``x0``, ``s``, ``n`` and the two policies) of all 32 images and the
+valid and active bits are flops. In the lanes the RAM read data serves as a
+pipeline register, so a read is issued only in a cycle in which the lanes
+move, and the data must hold while ``ce`` is low, as the RAM wrapper keeps it. A lookup reads the entry of the segment and
+computes ``v + rnd(d * f, s)`` in the lane's first multiplier pair. The clamp
+above the range reads entry ``n - 1`` with ``f = 2^s``, which gives
+``v + d`` exactly, and the clamp below reads entry 0 with ``f = 0``.
+
+A table load works as follows:
+
+* Once the op passes the field checks, the shadow bank (the one not active)
+  of that class and table is marked invalid. Any later failure of the load
+  (window or header) therefore leaves it invalid, and the active bank is
+  never touched. A load refused by the field checks changes nothing.
+* The header line is read and checked (``ERR_BAD_TABLE``). The entry lines,
+  ``ceil(n / 8)`` or for GELU ``ceil(n / 4)``, are then checked against the
+  window (``ERR_WINDOW``) and read.
+* Entries are written one a cycle, to every lane copy at once.
+* After the last entry the header is stored, the bank is marked valid and it
+  becomes the active bank of that class.
+
+A load of one class never touches the other class's banks. A load does not
+check whether a stopped op of its own class latched the bank it writes; the
+command processor's in-order issue rules that out.
+
+``vec_cp_table_status`` holds ``{active bank, bank 1 valid, bank 0 valid}``
+for class ``c`` and table ``t`` at bit ``3 * (4c + t)``. Reset clears all
+of it; RAM contents are kept.
+
+Reductions
+----------
+
+Every accumulator is sized so that a row of 65,535 elements cannot wrap, and
+the bound checker asserts each add one bit wider.
+
+=================  ===========  =========  =====================================
+sum                term width   acc width  widest term
+=================  ===========  =========  =====================================
+sum                64           80         ``d^2`` of MSE, at most ``2^62``
+sum b              48           64         ``rnd(g * xhat, 16)``, at most
+                                           ``2^46``
+max, min           32           32         element
+loss (per op)      80           64 + flag  row sums, saturating at ``2^64 - 1``
+=================  ===========  =========  =====================================
+
+The lane sums go through a tree of ``log2(VEC_LANES)`` registered adders,
+then into the row accumulator. Softmax ``S``, LayerNorm ``x`` sums and ``A``
+fit 48 bits, ``G`` and ``V`` 64 bits. The MSE row sum is added to the loss
+register at the row's end with one saturating add, which gives the same
+register as adding each ``d^2`` in turn because every term is non-negative.
+A training start clears the register and wins over an add in the same cycle.
+
+Per-row math
+------------
+
+``snr_vec_norm`` computes one row's scalars at a time with a 48 x 33
+multiplier (``mean``, ``var``, ``m1``, ``m2``) and a lookup pipeline into the
+reciprocal or rsqrt RAM. It takes up to about 30 cycles per pass boundary.
+The normalizations follow the specification: ``p`` is a priority encode of
+``S`` or ``v``, ``q`` a shift, and ``rstd`` a rounding shift or a saturating
+left shift of ``t``.
+
+Lane pipeline
+-------------
+
+=========  ====================================================================
+stages     work
+=========  ====================================================================
+1          element load to Q16.16 (early reduction tap)
+2          pre-add: ``x + y``, ``x - y``, ``x - m``, ``da - G``, ``x - mean``
+3-4        table offset, segment and policy; RAM read
+5          operands of multipliers A and B
+6-8        multipliers A and B (four 17 x 17 products, two adder levels)
+9          rounding shift
+10         add ``v`` or ``w``, saturate, table policies (middle tap)
+11-12      ``sat(sat(g - m1) - xhat * m2)`` of LayerNorm backward
+13         operands of multiplier C
+14-16      multiplier C
+17         rounding shift
+18         saturate (late tap)
+19         ``y + beta`` of LayerNorm forward, result select
+20         element store to the output format
+=========  ====================================================================
+
+Every stage holds at most one 17 x 17 multiply, one 64-bit or 80-bit add,
+or one shift with an increment, for 320 MHz on ASAP7. The rounding rule
+``rnd(x, s)`` is computed as ``(x >>> s)`` plus bit ``s - 1`` of ``x``, which
+is the specification's ``floor((x + 2^(s-1)) / 2^s)``.
+
+Program rules
+-------------
+
+Rows overlap in the pipeline: the first pass of row ``r + 1`` may read
+before the last writes of row ``r`` land. An output row must therefore not
+share a line with an input row of a later row of the same op. In-place ops
+(an output ref equal to an input ref of the same format) are fine.
+
+Measured throughput
+-------------------
+
+Cycles per op from the unit testbench with no backpressure, INT16 data,
+including op checks and drain:
+
+==============================  ===========  ============  ============
+shape (rows x cols)             small        large         large
+                                cycles/row   cycles/row    elements/cycle
+==============================  ===========  ============  ============
+LayerNorm fwd, 32 x 256         239          105           2.4
+LayerNorm bwd, 32 x 256         164          84            3.0
+softmax fwd causal, 32 x 128    75           49            2.6
+softmax bwd causal, 32 x 128    54           29            4.4
+GELU, 16 x 1024                 259          67            15.3
+add, 32 x 256                   65           17            14.7
+==============================  ===========  ============  ============
+
+Single-pass functions run near one chunk a cycle. Multi-pass functions pay
+the per-row scalar latency at each pass boundary (about 10 and 30 cycles),
+which dominates short rows.
+
+Bound checker
+-------------
+
+``rtl/check/snr_vec_chk.sv`` is bound to ``snr_vec`` and asserts:
+
+* the answer is a one-cycle pulse, given only when the unit is idle again,
+  with ``RSP_ERROR`` exactly when ``err`` is set and bit 7 of ``ctx`` set
+  with ``RSP_STOPPED``
+* both scratchpad requests hold line and data until granted, reads never
+  write, writes are whole lines, and every line is inside the op's window
+* a read response always finds room, the read reservation never passes the
+  queue depth, and a lane line is pushed only into a queue with room
+* a chunk is issued only with its lines held, and a row result reaches the
+  per-row math only when it is idle
+* no row accumulator add wraps (checked one bit wider), the MSE row sum is
+  non-negative, the loss register never falls except at a training start and
+  reads all ones while its flag is set, and a row's minimum is not above its
+  maximum
+* table RAM writes happen only in a table load, and a committed load leaves
+  its bank valid and active
+
+Verification
+------------
+
+The unit testbench is in ``dv/unit/vec``. It is a C++ Verilator harness
+around ``snr_vec`` with the bound checkers and a scratchpad model with random
+grant on both ports and a fixed read latency. Expected values come from the
+project's transaction-level model (``dv/model``), run op by op on a copy of
+the scratchpad with the same start row, row count and latched banks as the
+engine. Every response, every byte of the scratchpad, the loss register and
+the table status are compared after each op. A second reference written for
+this testbench from the specification (``vec_ref.h``) runs beside the model,
+and any disagreement between the two is reported as a failure, so that a
+reading of the specification that only one of them makes shows up. Every op
+has a watchdog of 400,000 cycles.
+
+``make -C dv/unit/vec run BUILD_DIR=<dir>`` builds and runs both builds
+(``BUILD=small`` or ``BUILD=large`` for one) with fixed seeds, assertions on
+and random initial state. Tests:
+
+* every function with random rows, columns (1, around the lane count and
+  line size, and long rows), formats, binary points including extremes,
+  broadcast flags, causal offsets and data, under four grant patterns
+* random table images with every policy and saturating slopes
+* the first causal row with one valid element, checked to be one
+* all-equal LayerNorm rows, checked for ``xhat = 0`` and ``y = beta``
+* full-scale rows of LayerNorm forward and backward and softmax backward
+* the loss register saturating, staying set over a zero row and clearing
+* a table reload of the same class, and loads and a softmax of the other
+  class, while a softmax is stopped; the resumed rows match its first image
+* ops needing tables never loaded, every bad header field, image entries
+  past the window
+* field, class and window errors, and the LayerNorm ``v <= 0`` row
+* stops at random points of every multi-pass function, resumed with
+  ``next`` and ``ctx``
+* reset at three points of an op, with every port checked idle in reset and
+  an op offered in the first cycle after it
+
+Results: all 13 tests pass in both builds with seed 1, and with seeds 31 to
+40 at two to four times the default counts. Four one-line faults put into the RTL by hand (the
+rounding bit, the all-equal LayerNorm rule, the scalar wait of a pass, the
+sticky loss flag) were each caught by at least one test, the last one only
+after the zero-loss row was added.

@@ -1,0 +1,451 @@
+// Per-row scalar math: max, sums, mean and variance, and the normalized reciprocal and rsqrt lookups.
+module snr_vec_norm
+  import snr_pkg::*;
+  import snr_vec_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input vec_fn_e fn,
+    input q_t c0,
+    input logic [31:0] c1,
+    input logic [1:0] rstd_fmt,  // r4 of LayerNorm backward
+    input logic [7:0] rstd_frac,
+    input tbl_hdr_t hdr_recip,
+    input tbl_hdr_t hdr_rsqrt,
+    // row reductions
+    input logic result_valid,
+    input red_result_t result,
+    // rstd line of LayerNorm backward
+    input logic line_full,
+    input logic [LINE_BITS-1:0] line,
+    output logic line_free,
+    // lane side
+    input logic take,  // the pass that needs the scalars has started
+    output vec_scalar_t scalar,
+    output logic ready,
+    output logic zero_row,
+    output logic error,  // LayerNorm variance plus eps not positive
+    // reciprocal and rsqrt table
+    output logic tbl_ce,
+    output logic [5:0] tbl_addr,
+    input logic [63:0] tbl_rdata,
+    // rstd store of LayerNorm forward
+    output logic rstd_valid,
+    input logic rstd_ready,
+    output q_t rstd_value,
+    output logic sat,
+    output logic idle
+);
+
+  typedef enum logic [3:0] {
+    N_IDLE,
+    N_START,
+    N_MUL,
+    N_VAR,
+    N_LOOK,
+    N_RSTD,
+    N_PUSH,
+    N_LINE
+  } norm_state_e;
+
+  localparam int unsigned MUL_A_W = 48;
+  localparam int unsigned MUL_B_W = 33;
+  localparam int unsigned LOOK_WAIT = 9;
+  localparam logic [47:0] V_LIMIT = 48'h7fff_ffff_ffff;  // 2^47 - 1
+  localparam logic signed [SUM_ACC_W-1:0] V_LIMIT_WIDE = SUM_ACC_W'(V_LIMIT);
+
+  norm_state_e                       state_q;
+  red_result_t                       res_q;
+  logic        [                3:0] wait_q;
+  logic                              second_q;  // second product of LayerNorm backward
+  logic                              ready_q;
+  logic                              zero_q;
+  logic                              error_q;
+  vec_scalar_t                       scalar_q;
+  logic        [                5:0] p_q;
+  logic signed [                4:0] h_q;
+  q_t                                var_q;
+  q_t                                look_x_q;
+
+  // WIDE PRODUCT
+  logic signed [        MUL_A_W-1:0] mul_a_q;
+  logic signed [MUL_A_W+MUL_B_W-1:0] mul_p;
+  logic        [               32:0] mul_rounded;
+
+  snr_vec_mul #(
+      .A_W(MUL_A_W),
+      .B_W(MUL_B_W)
+  ) u_mul (
+      .clk(clk),
+      .en (1'b1),
+      .a  (mul_a_q),
+      .b  ({1'b0, c1}),
+      .p  (mul_p)
+  );
+
+  assign mul_rounded = sat32(rnd80(80'(mul_p), 7'd31));
+
+  // TABLE LOOKUP
+  tbl_hdr_t           hdr;
+  logic        [24:0] look_frac;
+  tbl_ovr_e           look_ovr;
+  q_t                 look_x_s2;
+  q_t                 look_d_q;
+  q_t                 look_f_q;
+  q_t                 look_v_q;
+  logic        [ 6:0] look_sh_q;
+  tbl_ovr_e           look_ovr_q;
+  q_t                 look_ident_q;
+  logic signed [63:0] look_p;
+  logic signed [63:0] look_r_q;
+  logic        [32:0] look_sum;
+  q_t                 look_value;
+
+  assign hdr = (fn == VEC_LN_FWD) ? hdr_rsqrt : hdr_recip;
+
+  snr_vec_tidx u_tidx (
+      .clk     (clk),
+      .en      (1'b1),
+      .x       (look_x_q),
+      .hdr     (hdr),
+      .ram_addr(tbl_addr),
+      .frac_q  (look_frac),
+      .ovr_q   (look_ovr),
+      .x_q     (look_x_s2)
+  );
+
+  assign tbl_ce = (state_q == N_LOOK);
+
+  // The lookup inputs stay still while the state waits, so the stages
+  // below need no valid bits.
+  always_ff @(posedge clk) begin
+    look_d_q     <= tbl_rdata[63:32];
+    look_f_q     <= q_t'(look_frac);
+    look_v_q     <= tbl_rdata[31:0];
+    look_sh_q    <= 7'(hdr.shift);
+    look_ovr_q   <= look_ovr;
+    look_ident_q <= look_x_s2;
+    look_r_q     <= 64'(rnd80(80'(look_p), look_sh_q));
+  end
+
+  snr_vec_mul #(
+      .A_W(32),
+      .B_W(32)
+  ) u_look_mul (
+      .clk(clk),
+      .en (1'b1),
+      .a  (look_d_q),
+      .b  (look_f_q),
+      .p  (look_p)
+  );
+
+  always_comb begin
+    look_sum   = sat32(80'(look_r_q) + 80'(look_v_q));
+    look_value = look_sum[31:0];
+    case (look_ovr_q)
+      OVR_ZERO:  look_value = '0;
+      OVR_IDENT: look_value = look_ident_q;
+      default:   ;
+    endcase
+  end
+
+  // SOFTMAX NORMALIZATION
+  // q = floor(S * 2^(16 - p)) lies in [2^16, 2^17).
+  logic [47:0] sum48;
+  logic [ 5:0] sum_msb;
+  logic [47:0] sum_norm;
+
+  assign sum48 = res_q.sum_a[47:0];
+  assign sum_msb = msb48(sum48);
+  assign sum_norm = (sum_msb >= 6'd16) ? (sum48 >> (sum_msb - 6'd16)) : (sum48 << (6'd16 - sum_msb));
+
+  // LAYERNORM NORMALIZATION
+  // q = floor(v * 2^(-2h)) lies in [2^16, 2^18) with h = floor((p - 16) / 2).
+  logic        [32:0] v_sum;
+  logic        [ 5:0] v_msb;
+  logic signed [ 4:0] v_h;
+  logic        [47:0] v_norm;
+
+  always_comb begin
+    v_sum  = sat32(80'(var_q) + 80'(c0));
+    v_msb  = msb48(48'(v_sum[31:0]));
+    v_h    = 5'(signed'({1'b0, v_msb}) - 7'sd16) >>> 1;
+    v_norm = (v_h >= 0) ? (48'(v_sum[31:0]) >> (2 * v_h)) : (48'(v_sum[31:0]) << (-2 * v_h));
+  end
+
+  // rstd = rnd(t, h) when h >= 0, else sat_32(t * 2^(-h))
+  logic [32:0] rstd_calc;
+
+  always_comb begin
+    if (h_q >= 0) begin
+      rstd_calc = {1'b0, 32'(rnd80(80'(look_value), 7'(h_q)))};
+    end else begin
+      rstd_calc = sat32(80'(look_value) <<< (-h_q));
+    end
+  end
+
+  // LayerNorm backward takes rstd from element 0 of its line.
+  logic [32:0] rstd_loaded;
+
+  assign rstd_loaded = load_q(sext_elem(line[31:0], rstd_fmt), rstd_frac);
+
+  // B of LayerNorm backward is clamped to 48 bits before the product.
+  logic        sumb_over;
+  logic [47:0] sumb48;
+
+  assign sumb_over = (res_q.sum_b[SUMB_ACC_W-1:47] != '0) && (res_q.sum_b[SUMB_ACC_W-1:47] != '1);
+  assign sumb48 = sumb_over ? (res_q.sum_b[SUMB_ACC_W-1] ? 48'h8000_0000_0000 : 48'h7fff_ffff_ffff)
+                            : res_q.sum_b[47:0];
+
+  // SOFTMAX BACKWARD ROW SUM AND LAYERNORM VARIANCE CLAMP
+  logic [32:0] g_sat;
+  logic        v_over;
+
+  assign g_sat  = sat32(res_q.sum_a);
+  assign v_over = (res_q.sum_a > V_LIMIT_WIDE);
+
+  // SEQUENCE
+  logic sat_d;
+  logic wait_done;
+
+  assign wait_done = (wait_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q  <= N_IDLE;
+      wait_q   <= '0;
+      second_q <= 1'b0;
+      ready_q  <= 1'b0;
+      zero_q   <= 1'b0;
+      error_q  <= 1'b0;
+      sat      <= 1'b0;
+    end else begin
+      sat <= sat_d;
+      if (!wait_done) begin
+        wait_q <= wait_q - 4'd1;
+      end
+      if (take) begin
+        ready_q <= 1'b0;
+      end
+      if (start) begin
+        state_q <= N_IDLE;
+        ready_q <= 1'b0;
+        zero_q  <= 1'b0;
+        error_q <= 1'b0;
+      end else begin
+        case (state_q)
+          N_IDLE: begin
+            if (result_valid) begin
+              state_q <= N_START;
+            end
+          end
+          N_START: begin
+            state_q <= N_IDLE;
+            ready_q <= 1'b1;
+            case (fn)
+              VEC_SMAX_FWD: begin
+                if (res_q.pass == 2'd1) begin
+                  zero_q <= (res_q.sum_a <= 0);
+                  if (res_q.sum_a > 0) begin
+                    state_q <= N_LOOK;
+                    ready_q <= 1'b0;
+                    wait_q  <= 4'(LOOK_WAIT);
+                  end
+                end
+              end
+              VEC_LN_FWD: begin
+                if ((res_q.pass != 2'd0) || (res_q.min != res_q.max)) begin
+                  state_q <= N_MUL;
+                  ready_q <= 1'b0;
+                  wait_q  <= 4'(u_mul.LATENCY);
+                end
+              end
+              VEC_LN_BWD: begin
+                state_q  <= N_MUL;
+                ready_q  <= 1'b0;
+                second_q <= 1'b0;
+                wait_q   <= 4'(u_mul.LATENCY);
+              end
+              default: ;
+            endcase
+          end
+          N_MUL: begin
+            if (wait_done) begin
+              state_q <= N_IDLE;
+              ready_q <= 1'b1;
+              if (fn == VEC_LN_FWD && res_q.pass == 2'd1) begin
+                state_q <= N_VAR;
+                ready_q <= 1'b0;
+              end else if (fn == VEC_LN_BWD) begin
+                ready_q <= 1'b0;
+                if (!second_q) begin
+                  second_q <= 1'b1;
+                  wait_q   <= 4'(u_mul.LATENCY);
+                  state_q  <= N_MUL;
+                end else begin
+                  state_q <= N_LINE;
+                end
+              end
+            end
+          end
+          N_VAR: begin
+            if ($signed(v_sum[31:0]) <= 0) begin
+              error_q <= 1'b1;
+              state_q <= N_IDLE;
+            end else begin
+              state_q <= N_LOOK;
+              wait_q  <= 4'(LOOK_WAIT);
+            end
+          end
+          N_LOOK: begin
+            if (wait_done) begin
+              if (fn == VEC_LN_FWD) begin
+                state_q <= N_RSTD;
+              end else begin
+                state_q <= N_IDLE;
+                ready_q <= 1'b1;
+              end
+            end
+          end
+          N_RSTD:  state_q <= N_PUSH;
+          N_PUSH: begin
+            if (rstd_ready) begin
+              state_q <= N_IDLE;
+              ready_q <= 1'b1;
+            end
+          end
+          N_LINE: begin
+            if (line_full) begin
+              state_q <= N_IDLE;
+              ready_q <= 1'b1;
+            end
+          end
+          default: state_q <= N_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // SCALARS AND OPERANDS
+  always_ff @(posedge clk) begin
+    if (start) begin
+      scalar_q.c0 <= c0;
+    end
+    if (result_valid && (state_q == N_IDLE)) begin
+      res_q <= result;
+    end
+    case (state_q)
+      N_START: begin
+        case (fn)
+          VEC_SMAX_FWD: begin
+            if (res_q.pass == 2'd0) begin
+              scalar_q.smax_max <= res_q.max;
+            end else begin
+              p_q      <= sum_msb;
+              look_x_q <= q_t'(sum_norm[31:0]);
+            end
+          end
+          VEC_SMAX_BWD: scalar_q.smax_g <= g_sat[31:0];
+          VEC_LN_FWD: begin
+            if (res_q.pass == 2'd0) begin
+              scalar_q.ln_mean <= res_q.min;
+              mul_a_q          <= res_q.sum_a[47:0];
+            end else begin
+              mul_a_q <= v_over ? V_LIMIT : res_q.sum_a[47:0];
+            end
+          end
+          VEC_LN_BWD:   mul_a_q <= res_q.sum_a[47:0];
+          default:      ;
+        endcase
+      end
+      N_MUL: begin
+        if (wait_done) begin
+          if (fn == VEC_LN_FWD) begin
+            if (res_q.pass == 2'd0) begin
+              scalar_q.ln_mean <= mul_rounded[31:0];
+            end else begin
+              var_q <= mul_rounded[31:0];
+            end
+          end else if (!second_q) begin
+            scalar_q.ln_m1 <= mul_rounded[31:0];
+            mul_a_q        <= sumb48;
+          end else begin
+            scalar_q.ln_m2 <= mul_rounded[31:0];
+          end
+        end
+      end
+      N_VAR: begin
+        h_q      <= v_h;
+        look_x_q <= q_t'(v_norm[31:0]);
+      end
+      N_LOOK: begin
+        if (wait_done) begin
+          if (fn == VEC_LN_FWD) begin
+            scalar_q.ln_t     <= look_value;
+            scalar_q.ln_shift <= 5'(7'sd16 + 7'(h_q));
+          end else begin
+            scalar_q.smax_recip <= look_value;
+            scalar_q.smax_shift <= p_q;
+          end
+        end
+      end
+      N_RSTD:  rstd_value <= rstd_calc[31:0];
+      N_LINE: begin
+        if (line_full) begin
+          scalar_q.ln_rstd <= rstd_loaded[31:0];
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // SATURATIONS
+  always_comb begin
+    sat_d = 1'b0;
+    case (state_q)
+      N_START: begin
+        if (fn == VEC_SMAX_BWD) begin
+          sat_d = g_sat[32];
+        end else if (fn == VEC_LN_FWD && res_q.pass == 2'd1) begin
+          sat_d = v_over;
+        end else if (fn == VEC_LN_BWD) begin
+          sat_d = sumb_over;
+        end
+      end
+      N_MUL: begin
+        sat_d = wait_done && ((fn == VEC_LN_FWD) || (fn == VEC_LN_BWD)) && mul_rounded[32];
+      end
+      N_VAR:   sat_d = v_sum[32];
+      N_LOOK:  sat_d = wait_done && (look_ovr_q == OVR_NONE) && look_sum[32];
+      N_RSTD:  sat_d = rstd_calc[32];
+      N_LINE:  sat_d = line_full && rstd_loaded[32];
+      default: ;
+    endcase
+  end
+
+  assign scalar = '{
+          c0: scalar_q.c0,
+          smax_max: scalar_q.smax_max,
+          smax_recip: scalar_q.smax_recip,
+          smax_shift: scalar_q.smax_shift,
+          smax_g: scalar_q.smax_g,
+          ln_mean: scalar_q.ln_mean,
+          ln_t: scalar_q.ln_t,
+          ln_shift: scalar_q.ln_shift,
+          ln_m1: scalar_q.ln_m1,
+          ln_m2: scalar_q.ln_m2,
+          ln_rstd: scalar_q.ln_rstd
+      };
+  assign ready = ready_q;
+  assign zero_row = zero_q;
+  assign error = error_q;
+  assign rstd_valid = (state_q == N_PUSH);
+  assign line_free = (state_q == N_LINE) && line_full;
+  assign idle = (state_q == N_IDLE) && !result_valid;
+
+  logic unused;
+  assign unused = ^{line[LINE_BITS-1:32], res_q.sum_a[SUM_ACC_W-1:48], mul_p[MUL_A_W+MUL_B_W-1],
+                    sum_norm[47:32], v_norm[47:32]};
+
+endmodule
