@@ -1,0 +1,54 @@
+// Assertions for snr_corner_turn: blocks close on the last row and outputs hold.
+module snr_corner_turn_chk #(
+    parameter  int unsigned N     = 8,
+    parameter  int unsigned W     = 16,
+    localparam int unsigned LOG   = $clog2(N),
+    localparam int unsigned VEC_W = N * W
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             clear,
+    input logic             in_valid,
+    input logic             in_ready,
+    input logic             in_last,
+    input logic [  LOG-1:0] count,
+    input logic             flushing,
+    input logic             holding,
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic [VEC_W-1:0] out_data
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  // Lint sees the disable as a synchronous use of the asynchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  default disable iff (!rst_n);
+  // verilator lint_on SYNCASYNCNET
+
+  a_last_closes_block :
+  assert property (in_valid && in_ready && in_last |-> count == LOG'(N - 1));
+  a_flush_holds :
+  assert property (flushing |-> holding);
+  a_out_hold :
+  assert property (out_valid && !out_ready |=> clear || (out_valid && $stable(out_data)));
+
+endmodule
+
+bind snr_corner_turn snr_corner_turn_chk #(
+    .N(N),
+    .W(W)
+) u_snr_corner_turn_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (ctl_turn_clear),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_last  (in_last),
+    .count    (count_q),
+    .flushing (flushing_q),
+    .holding  (holding_q),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data)
+);

@@ -1,0 +1,42 @@
+// Assertions for snr_gemm_acc: no 48-bit accumulator add overflows.
+module snr_gemm_acc_chk #(
+    parameter int unsigned ACC_W = 48
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             col_acc_valid,
+    input logic             col_acc_kfirst,
+    input logic [ACC_W-1:0] prior,
+    input logic [ACC_W-1:0] addend,
+    input logic [ACC_W-1:0] sum
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  // Lint sees the disable as a synchronous use of the asynchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  default disable iff (!rst_n);
+  // verilator lint_on SYNCASYNCNET
+
+  // Two operands of one sign with a sum of the other sign have wrapped.
+  a_no_wrap :
+  assert property (col_acc_valid |->
+      !((prior[ACC_W-1] == addend[ACC_W-1]) && (sum[ACC_W-1] != prior[ACC_W-1])));
+  a_first_clean :
+  assert property (col_acc_valid && col_acc_kfirst |-> prior == '0);
+  a_no_x :
+  assert property (!$isunknown({col_acc_valid, col_acc_kfirst}));
+
+endmodule
+
+bind snr_gemm_acc snr_gemm_acc_chk #(
+    .ACC_W(ACC_W)
+) u_snr_gemm_acc_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .col_acc_valid (col_acc_valid),
+    .col_acc_kfirst(col_acc_kfirst),
+    .prior         (prior),
+    .addend        (ACC_W'($signed(col_acc_psum))),
+    .sum           (sum)
+);

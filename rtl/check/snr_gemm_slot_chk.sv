@@ -1,0 +1,51 @@
+// Assertions for snr_gemm_slot: credits stay in range and rows are taken only when present.
+module snr_gemm_slot_chk #(
+    parameter  int unsigned ARRAY    = 8,
+    localparam int unsigned CREDIT_W = $clog2(2 * ARRAY + 1)
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [CREDIT_W-1:0] credit,
+    input logic                act_valid,
+    input logic                act_ready,
+    input logic                wgt_valid,
+    input logic                wgt_ready,
+    input logic                swap,
+    input logic                acc,
+    input logic [   ARRAY-1:0] capture
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  // Lint sees the disable as a synchronous use of the asynchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  default disable iff (!rst_n);
+  // verilator lint_on SYNCASYNCNET
+
+  a_credit_bound :
+  assert property (credit <= CREDIT_W'(2 * ARRAY));
+  a_act_present :
+  assert property (act_ready |-> act_valid);
+  a_wgt_present :
+  assert property (wgt_ready |-> wgt_valid);
+  a_capture_onehot :
+  assert property ($onehot0(capture));
+  a_swap_on_row :
+  assert property (swap |-> acc);
+
+endmodule
+
+bind snr_gemm_slot snr_gemm_slot_chk #(
+    .ARRAY(ARRAY)
+) u_snr_gemm_slot_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .credit   (credit_q),
+    .act_valid(act_slot_valid),
+    .act_ready(slot_act_ready),
+    .wgt_valid(wgt_slot_valid),
+    .wgt_ready(slot_wgt_ready),
+    .swap     (slot_arr_swap_s0),
+    .acc      (slot_arr_acc_s0),
+    .capture  (slot_arr_capture_s0)
+);
