@@ -57,3 +57,4 @@ vec/snr_vec_tables.sv
 vec/snr_vec_tidx.sv
 vec/snr_vec_walk.sv
 vec/snr_vec_wasm.sv
+top/snr_npu_top.sv
