@@ -22,7 +22,9 @@ SOURCES := \
 MODEL_SOURCES := $(MODEL)/snr_numeric.cpp $(MODEL)/snr_ops.cpp $(MODEL)/snr_top.cpp
 BIN := $(BUILD_DIR)/Vtb_opt_top
 
-.PHONY: run
+.PHONY: run build
+build: $(BIN)
+
 run: $(BIN)
 	@if $(BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED); then \
 	  echo "1 passed, 0 failed"; else echo "0 passed, 1 failed"; exit 1; fi

@@ -25,10 +25,12 @@ small_EXTRA :=
 large_BYTES := 2097152
 large_EXTRA := -DSNR_ASAP7 fakeram7_256x256.sv
 
-.PHONY: run
+.PHONY: run build
 .SECONDARY:
 
 BUILDS := small large
+
+build: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/Vtb_spad_top)
 
 run: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/Vtb_spad_top)
 	@passed=0; failed=0; \
