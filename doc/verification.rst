@@ -1,0 +1,320 @@
+Top-level verification
+======================
+
+The top-level testbench is a C++ Verilator harness around ``snr_npu_top``
+built with one build's parameters. It plays the host on the AXI4-Lite port
+and the memory on the AXI4 port, runs descriptors and programs written from
+the interface specification, and compares the block with the
+transaction-level reference model (``dv/model``) at the end of every test.
+Expected values come from that model. A few facts the specification states
+outright (reset values, the outcome and error code of a status word,
+``ERR_INFO`` fields, interrupt causes, tile counts) are also checked
+directly, so a test still fails when model and block agree on something
+the specification forbids.
+
+Harness
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - piece
+     - what it does
+   * - ``axil_driver``
+     - AXI4-Lite manager, one access at a time, with random delays of 0 to
+       3 cycles on every valid and ready it drives. It flags a response
+       without a request, a response that drops or changes before it is
+       taken, and any ready or response valid during reset.
+   * - ``axi_mem``
+     - AXI4 subordinate over a sparse byte memory. Ready signals, response
+       latency and response gaps are random. It answers in order and
+       applies a write to memory only when it sends the B response, so a
+       read that overtakes an unanswered write sees old data. It resets
+       with ``rst_n`` and drops everything in flight. Address ranges can
+       answer ``SLVERR`` on reads or writes and can add latency.
+   * - protocol checks
+     - INCR only, 16-byte beats, at most 16 beats, no 4 KB crossing, ID 0,
+       ``AxCACHE`` 4'b0011 with lock, prot and qos 0, ``WLAST`` exactly on
+       the last beat, no ``WSTRB`` below an unaligned start, at most 16
+       bursts outstanding per direction, stable payload while valid waits,
+       and no valid during reset. A violation ends the test.
+   * - ``env``
+     - Clock, reset, the bus models, an interrupt monitor (``irq`` low in
+       reset, every edge logged) and a cycle watchdog per test. RTL
+       assertion failures end the test.
+   * - ``harness``
+     - Host operations that go to the block and to the model alike
+       (register writes with their responses compared, memory images,
+       tensor table, rings, doorbells), the job waits, and the comparison
+       of memory, registers and statistics.
+   * - ``program``
+     - Builder for op lines, descriptors and function-table images in the
+       layouts of the specification, using the structs of
+       ``sw/snr_npu_regs.h``. Every register access of the harness goes
+       through that header.
+   * - ``workload``, ``vec_job``
+     - A small training step (forward GEMM, LayerNorm, MSE gradient,
+       weight-gradient GEMM, optimizer accumulate and update, shadow
+       write-back, commit), the inference job that reads its result, and a
+       builder for jobs of vector ops.
+
+Every test starts from random register and RAM contents
+(``--x-assign unique --x-initial unique`` and
+``+verilator+rand+reset+2``) with assertions on, and runs with a fixed
+seed. A test runs in its own process, so a hang or a crash fails only that
+test.
+
+Memory is compared page by page over every page either side wrote. The
+model runs jobs atomically, so where the block interleaves two jobs the
+harness tells the model the order it observed (``start_job`` and
+``run_job``). Where the specification leaves a result to timing (bursts of
+a store after a late write error, partial write-back under an abort), the
+affected uncommitted regions are left out of the compare, and the committed
+regions are always compared bit for bit.
+
+Function tables
+---------------
+
+The table images are computed by the harness at build time from double
+precision and handed to block and model through memory, so both load the
+same bytes. Nothing is stored under ``dv/tests/cases``. Each table has 64
+entries, and each knot value is rounded to Q16.16 once, with the slope of
+a segment being the step to the next knot.
+
+==========  ==============  =============  ======  ======
+table       range           segment        below   above
+==========  ==============  =============  ======  ======
+exp         [-16, 0)        1/4            zero    clamp
+reciprocal  [1, 2)          1/64           clamp   clamp
+rsqrt       [1, 5)          1/16           clamp   clamp
+GELU        [-4, 4)         1/8            zero    identity
+==========  ==============  =============  ======  ======
+
+Segments are powers of two, so 64 rsqrt entries cover [1, 5) and the
+normalized input of LayerNorm, which stays below 4, never uses the top 16.
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 45 25
+
+   * - test
+     - builds
+     - checks
+     - cover points
+   * - ``e2e_train_infer``
+     - small, large
+     - Inference on version 0, a full training step that commits, then
+       inference on version 1. Memory, status words, committed and dirty
+       bits, loss, norm, step flags and interrupt causes against the model,
+       with random latency and backpressure.
+     - commit flips three entries, pin of each version, W1C of each cause
+   * - ``reg_reset_values``
+     - small, large
+     - Every listed register against its reset value, twice, the second
+       time after every writable register was dirtied.
+     - reset from random state
+   * - ``reg_access``
+     - small
+     - Read-back and field masks of every read-write register, partial
+       ``WSTRB``, writes to read-only registers, ``SLVERR`` with data 0 on
+       every unlisted offset, ``STATS_CLEAR``.
+     - all 1,024 offsets
+   * - ``reg_w1c``
+     - small
+     - ``IRQ_STATUS`` clears only the bits written, ``irq`` follows
+       ``IRQ_ENABLE``, any write clears ``ERR_INFO``, no cause from a job
+       without the interrupt flag.
+     - two causes pending at once
+   * - ``reg_first_cycle``
+     - small, large
+     - A read, a write and a doorbell whose valid rises in the first cycle
+       after reset. The doorbell finds the descriptor at address 0 (the
+       reset ring) and, with the window still empty, must end the job with
+       ``ERR_PRELOAD``, write its status and advance the head.
+     - access in the first cycle after reset
+   * - ``job_fetch_outside_window``
+     - small
+     - A job without preload whose resident program lies below its class
+       window, against the model.
+     - op fetch and the class window
+   * - ``reg_reset_traffic``
+     - small, large
+     - Reset with at least 8 read and 4 write bursts open. Registers come
+       back at reset, the bus stays quiet, then a fresh job matches the
+       model.
+     - reset in mid-traffic
+   * - ``gemm_modes``
+     - small, large
+     - All three modes over seven shapes (1x1x1, K = 1, ARRAY - 1, ARRAY +
+       1, several tiles, M = N = 1), INT8 operands with shifts, INT16
+       operands, the three output formats and random requantization.
+       Output lines land on a random canvas, so bytes past column n - 1
+       must keep their value.
+     - K not a multiple of ARRAY, saturation
+   * - ``vec_elementwise``
+     - small, large
+     - Add, sub, mul, scale, convert across formats and binary points,
+       with row broadcast.
+     - saturation in each function
+   * - ``vec_softmax``
+     - small, large
+     - Causal softmax with offsets 0, 3 and -2, full-scale rows, a row
+       wider than one line, softmax backward.
+     - first causal row with one valid element, rows with none
+   * - ``vec_layernorm``
+     - small, large
+     - LayerNorm forward and backward in INT16 and Q16.16.
+     - zero-variance row, full-scale rows
+   * - ``vec_gelu_mse``
+     - small, large
+     - GELU value and derivative over and beyond the table range, MSE
+       gradient and loss.
+     - identity and zero policies
+   * - ``vec_loss_saturates``
+     - small
+     - MSE whose squares pass 2^64: saturated loss register, loss flag in
+       the status word and ``STEP_FLAGS``.
+     - loss saturation
+   * - ``vec_table_reload``
+     - small, large
+     - Exp table reloaded with no wait bits between long softmax ops; each
+       softmax keeps the bank it started with.
+     - table reload while a softmax is in flight
+   * - ``vec_table_reload_preempt``
+     - small
+     - An inference job loads its own tables while a training softmax is
+       stopped part way; both match the model.
+     - reload across a preemption
+   * - ``err_window``
+     - small
+     - Training and inference ops outside their window, one line past the
+       limit; status word, ``ERR_INFO``, discard of the dirty entry.
+     - ``ERR_WINDOW`` in both classes
+   * - ``err_infer_during_training``
+     - small
+     - An inference error while training is preempted leaves training to
+       commit normally.
+     - error in the other class
+   * - ``err_preload``
+     - small
+     - An inference preload onto the training program fails before writing;
+       the resident program then runs a second step unchanged.
+     - ``ERR_PRELOAD``
+   * - ``err_dma_checks``
+     - small
+     - Store without an entry, inference store to a versioned entry,
+       absolute reads inside, straddling and next to versioned regions,
+       footprints past and exactly at the entry size, misaligned offset,
+       invalid entry, negative offset through an argument register.
+     - ``ERR_BAD_OP``, ``ERR_VER_WRITE``, ``ERR_ABS_READ``, ``ERR_BOUNDS``,
+       ``ERR_ENTRY``
+   * - ``err_read_response``
+     - small
+     - ``SLVERR`` on an inference load and on a training load of the
+       committed master; flags and discard.
+     - ``ERR_RD_RESP`` in both classes
+   * - ``err_write_response``
+     - small
+     - Late ``SLVERR`` (3,000 cycles) on a shadow write before commit, and
+       on an inference output write.
+     - ``ERR_WR_RESP``, step never committed
+   * - ``err_tables``
+     - small
+     - Softmax, LayerNorm and GELU with no table loaded; bad magic, id,
+       entry count, segment width and policy in an image.
+     - ``ERR_NO_TABLE``, ``ERR_BAD_TABLE``
+   * - ``err_class``
+     - small
+     - COMMIT, MSE and an optimizer op in an inference program; a loop
+       count of 0.
+     - ``ERR_CLASS``
+   * - ``err_tt_program``
+     - small
+     - Overlap with another entry, a ring or itself, misaligned base, bad
+       size, adjacent regions, high address bits, busy while a job runs.
+     - every ``TT_STATUS`` result
+   * - ``abort_before_commit``
+     - small
+     - Abort during a long GEMM; aborted status, no shadow write after it,
+       committed regions unchanged.
+     - abort before commit
+   * - ``abort_commit_sweep``
+     - small
+     - A search over the cycle at which ``ABORT`` is written ends at two
+       runs one cycle apart, one aborted and one committed. Each run is
+       compared with the model in the order the block chose.
+     - abort on each side of the flip
+   * - ``abort_preempted``
+     - small
+     - Abort while training is preempted; it ends aborted without
+       resuming (no further GEMM cycles, no shadow write).
+     - abort of a preempted job
+   * - ``preempt_dma_gemm``
+     - small, large
+     - Inference arrives while a training DMA runs under a training GEMM,
+       and its own GEMM waits on its own DMA. Training resumes and commits;
+       tiles written equal the tiles of the programs.
+     - per-class scoreboard, no tile redone
+   * - ``preempt_dma_rows``
+     - small, large
+     - A slow training load of rows at a 16-byte pitch across 4 KB
+       boundaries, stopped by a stream of inference jobs.
+     - DMA stop at a line boundary or row end
+   * - ``preempt_ring_wrap``
+     - small
+     - Seven inference jobs through a two-slot ring while training stays
+       preempted; heads with the wrap bit, no tile redone.
+     - ring wrap while training is preempted
+   * - ``latency_k4096``
+     - perf
+     - First inference DMA within 5,000 cycles of its doorbell while a
+       training GEMM of K = 4,096 runs.
+     - latency under a long tile
+   * - ``latency_writeback``
+     - perf
+     - The same with the doorbell during a 256 KiB shadow write-back.
+     - latency during write-back
+   * - ``latency_commit``
+     - perf
+     - Doorbells at offsets around the flip. The version the job reads
+       first decides the model order, so a job that mixed versions fails.
+     - doorbell on both sides of the commit
+   * - ``util_ab``, ``util_atb``, ``util_abt``
+     - perf
+     - 512 x 512 x 512 in each mode (INT16 activations and INT8 weights,
+       or INT16 operands and INT32 output for A^T x B). Utilization is
+       512^3 / (ARRAY^2 x GEMM busy cycles) and must reach 85%.
+     - full-rate corner turn in each mode
+
+The testbench pieces have a check of their own (``selftest``) that needs no
+RTL: random legal traffic against the memory model, each protocol rule
+broken on purpose, error ranges, writes landing at B, reset dropping
+traffic, the register driver against a register file, op and descriptor
+byte layouts, and the interpolation error of every table image.
+
+Running
+-------
+
+.. code-block:: sh
+
+   make -C dv/tb run BUILD=small BUILD_DIR=$PWD/build/tb
+   make -C dv/tb run BUILD=large BUILD_DIR=$PWD/build/tb
+   make -C dv/tb perf BUILD_DIR=$PWD/build/tb
+   make -C dv/tb selftest BUILD_DIR=$PWD/build/tb
+
+``run`` builds the build's testbench, runs its test list two at a time
+(``JOBS``) with seed ``SEED`` (1 by default), prints a line per test and
+ends with ``N passed, N failed``. A testbench that does not build counts
+as a failed test. Logs go to ``BUILD_DIR/<build>/<test>.log``, and a failing
+test prints its failures, the last program of each class as op lines, and
+the first bytes that differ from the model. ``perf`` runs the latency and
+utilization tests on the large build and prints the measured cycles; it
+is not part of CI. One test is run alone with
+
+.. code-block:: sh
+
+   build/tb/small/obj/snr_tb --test gemm_modes --seed 3 +verilator+rand+reset+2 +verilator+seed+3
