@@ -137,8 +137,8 @@ cycles, 0x210 GEMM busy cycles, 0x218 vector busy cycles, 0x220 optimizer
 busy cycles, 0x228 MAC-active cycles (cycles in which the array multiplies
 a streamed activation row), 0x230 GEMM output tiles written, 0x238
 preemptions, 0x240 commits, 0x248 discards (training jobs that end
-discarded, aborted or in error), 0x250 DMA bytes moved on data ops (row bytes
-of every row moved). The low word of a pair is latched with the high
+discarded, aborted or in error), 0x250 DMA bytes moved on the bus by data ops
+(16 for every beat, so a row of ``n`` bytes counts ``16 * ceil(n / 16)``). The low word of a pair is latched with the high
 word when the low word is read, so a LO then HI read pair is consistent.
 
 Class numbering is 0 for training and 1 for inference everywhere.
@@ -302,7 +302,11 @@ an op to a unit, so a line at or past the scratchpad size is always outside
 the window. A reserved field that is not zero is ignored. An op line
 fetched from outside the class window ends the job with ``ERR_WINDOW``.
 
-An op is checked in this order, and the first failure is the one reported:
+An op that the command processor refuses itself (an unknown opcode, an op
+not allowed in the class, a LOOP count of 0, an op line outside the window)
+fails only when every earlier op of its class has completed, as if it had
+a full wait mask. An op is checked in this order, and the first failure is
+the one reported:
 class, fields (``ERR_BAD_OP``), window, tensor entry resolution
 (``ERR_ENTRY``, ``ERR_VER_WRITE``, ``ERR_BOUNDS``, ``ERR_ABS_READ``), function
 tables (``ERR_NO_TABLE``). A field that the op does not use (``entry`` without

@@ -296,6 +296,32 @@ broken on purpose, error ranges, writes landing at B, reset dropping
 traffic, the register driver against a register file, op and descriptor
 byte layouts, and the interpolation error of every table image.
 
+Measured results
+----------------
+
+One ``make -C dv/tb perf`` run of the large build at seed 1 gave the
+figures below. Cycles of the op are the GEMM busy cycles from the
+statistics.
+
+=================================  ==============  ==============  ===========
+GEMM 512 x 512 x 512               cycles of op    MAC-active      utilization
+=================================  ==============  ==============  ===========
+A x B, INT16 x INT8                136,992         131,072         95.7%
+A x B^T, INT16 x INT8              136,985         131,072         95.7%
+A^T x B, INT16 x INT16 to INT32    131,780         131,072         99.5%
+=================================  ==============  ==============  ===========
+
+==========================================  ==============================
+inference doorbell lands                    first data burst after it
+==========================================  ==============================
+during a training GEMM of K = 4,096         124 cycles
+during a 256 KiB shadow write-back          316 cycles
+at nine offsets around the commit flip      305 cycles at worst
+==========================================  ==============================
+
+Of the nine doorbells around the flip, six jobs pinned the old version and
+three the new one, and each matched the model run in that order.
+
 Running
 -------
 

@@ -671,7 +671,11 @@ bool Model::run_job(Class cls, JobRecord* record) {
     }
     if (executed >= op_limit) throw std::runtime_error("snr model: op limit reached");
 
-    uint64_t line_no = (uint64_t(j.desc.prog_line) + pc) % build.lines();
+    uint64_t line_no = uint64_t(j.desc.prog_line) + pc;
+    if (!lines_in_window(line_no, 1, 0, 1, j.win_base, j.win_limit)) {
+      finish_job(cls, OUT_ERROR, ERR_WINDOW, pc, uint32_t(executed), record);
+      return true;
+    }
     OpLine line;
     std::memcpy(line.data(), &spad[line_no * kLineBytes], kLineBytes);
     executed++;

@@ -69,8 +69,8 @@ Program versioned_reader(const Layout& layout) {
 // A training step that copies 256 KiB into the shadow of the big versioned entry and commits.
 Program writeback_step(const Layout& layout) {
   Program p;
-  p.load(0, kEntryBigIn, 0, 0x10000, 0x10000, 4, layout.train_data, 1024);
-  p.store(SNR_WAIT_DMA, kEntryBigVer, 0, 0x10000, 0x10000, 4, layout.train_data, 1024);
+  p.load(0, kEntryBigIn, 0, 0x8000, 0x8000, 8, layout.train_data, 512);
+  p.store(SNR_WAIT_DMA, kEntryBigVer, 0, 0x8000, 0x8000, 8, layout.train_data, 512);
   p.commit();
   return p;
 }

@@ -5,38 +5,38 @@ module snr_cp_job
 #(
     parameter job_class_e CLS = CLS_TRAIN
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // RING
-    input  logic                  ring_nonempty,
-    input  logic [    AXI_AW-1:0] ring_slot_addr,
-    input  logic                  job_fetch_hold,
-    output logic                  job_ring_advance,
+    input  logic              ring_nonempty,
+    input  logic [AXI_AW-1:0] ring_slot_addr,
+    input  logic              job_fetch_hold,
+    output logic              job_ring_advance,
 
     // DMA CONTROL PORT
-    output logic                  job_ctl_valid,
-    output dma_ctl_req_t          job_ctl_req,
-    input  logic                  ctl_job_grant,
-    input  logic                  ctl_job_rsp_valid,
-    input  dma_ctl_rsp_t          dma_cp_ctl_rsp,
+    output logic         job_ctl_valid,
+    output dma_ctl_req_t job_ctl_req,
+    input  logic         ctl_job_grant,
+    input  logic         ctl_job_rsp_valid,
+    input  dma_ctl_rsp_t dma_cp_ctl_rsp,
 
     // CLASS WINDOW
-    input  spad_line_t            win_base,
-    input  spad_line_t            win_limit,
+    input spad_line_t win_base,
+    input spad_line_t win_limit,
 
     // PROGRAM CONTEXT
-    output logic                  job_desc_load,
-    output logic [          31:0] job_prog_line,
-    output logic                  job_run,
-    output logic                  job_issue_en,
-    input  logic                  job_may_issue,
-    input  logic                  ctx_idle,
-    input  logic                  ctx_head_valid,
-    input  op_kind_e              ctx_head_kind,
-    input  err_e                  ctx_head_err,
-    input  logic [OP_INDEX_W-1:0] ctx_head_index,
-    output logic                  job_head_pop,
+    output logic                      job_desc_load,
+    output logic     [          31:0] job_prog_line,
+    output logic                      job_run,
+    output logic                      job_issue_en,
+    input  logic                      job_may_issue,
+    input  logic                      ctx_idle,
+    input  logic                      ctx_head_valid,
+    input  op_kind_e                  ctx_head_kind,
+    input  err_e                      ctx_head_err,
+    input  logic     [OP_INDEX_W-1:0] ctx_head_index,
+    output logic                      job_head_pop,
 
     // SEQUENCER
     input  logic                  seq_quiet,
@@ -48,32 +48,32 @@ module snr_cp_job
     output logic                  job_stop,
 
     // DMA CLASS STATUS
-    input  logic                  dma_wr_pending,
-    input  logic                  dma_rd_pending,
-    input  logic                  dma_rd_err,
-    input  logic                  dma_wr_err,
-    output logic                  job_flag_clear,
+    input  logic dma_wr_pending,
+    input  logic dma_rd_pending,
+    input  logic dma_rd_err,
+    input  logic dma_wr_err,
+    output logic job_flag_clear,
 
     // STEP STATE, TRAINING ONLY
-    input  logic                  reg_abort_req,
-    input  logic                  opt_norm_sat,
-    input  logic                  vec_loss_sat,
-    output logic                  job_abort_pending,
-    output logic                  job_step_invalid,
-    output logic                  job_commit,
-    output logic                  job_discard,
-    output logic                  job_commit_busy,
+    input  logic reg_abort_req,
+    input  logic opt_norm_sat,
+    input  logic vec_loss_sat,
+    output logic job_abort_pending,
+    output logic job_step_invalid,
+    output logic job_commit,
+    output logic job_discard,
+    output logic job_commit_busy,
 
     // EVENTS
-    output job_state_e            job_state,
-    output logic                  job_start,
-    output logic                  job_active,
-    output logic                  job_busy,
-    output logic [     IRQ_W-1:0] job_irq_set,
-    output logic                  job_err_valid,
-    output err_e                  job_err_code,
-    output logic [OP_INDEX_W-1:0] job_err_index,
-    output logic                  job_uncommitted
+    output job_state_e                  job_state,
+    output logic                        job_start,
+    output logic                        job_active,
+    output logic                        job_busy,
+    output logic       [     IRQ_W-1:0] job_irq_set,
+    output logic                        job_err_valid,
+    output err_e                        job_err_code,
+    output logic       [OP_INDEX_W-1:0] job_err_index,
+    output logic                        job_uncommitted
 );
 
   localparam bit TRAIN = (CLS == CLS_TRAIN);
@@ -84,6 +84,8 @@ module snr_cp_job
   logic                        fetch_err_q;
   logic                        preload_done_q;
   logic                        reason_commit_q;
+  logic                        reason_end_q;  // reached END or COMMIT
+  logic       [OP_INDEX_W-1:0] end_index_q;
   logic       [          31:0] prog_line_q;
   logic       [          15:0] preload_ops_q;
   logic       [    AXI_AW-1:0] preload_addr_q;
@@ -96,7 +98,7 @@ module snr_cp_job
   logic       [          31:0] status_q;
   desc_t                       desc;
 
-  // error capture, first error of a job wins
+  // error capture, the first error or abort of a job wins
   logic                        rec_valid;
   err_e                        rec_code;
   logic       [OP_INDEX_W-1:0] rec_index;
@@ -177,12 +179,16 @@ module snr_cp_job
           state_d = JOB_STOP;
         end else if (job_issue_en && ctx_head_valid) begin
           case (ctx_head_kind)
+            // An op refused here fails only once every earlier op of the
+            // class has completed, as if it had issued with a full wait.
             KIND_ERROR: begin
-              rec_valid    = 1'b1;
-              rec_code     = ctx_head_err;
-              rec_index    = ctx_head_index;
-              job_head_pop = 1'b1;
-              state_d      = JOB_STOP;
+              if (seq_quiet && !seq_parked) begin
+                rec_valid    = 1'b1;
+                rec_code     = ctx_head_err;
+                rec_index    = ctx_head_index;
+                job_head_pop = 1'b1;
+                state_d      = JOB_STOP;
+              end
             end
             KIND_END: begin
               if (seq_quiet && !seq_parked) begin
@@ -210,22 +216,31 @@ module snr_cp_job
           state_d = JOB_DRAIN;
         end
       end
-      JOB_DRAIN, JOB_COMMIT: begin
-        if (!dma_wr_pending && !dma_rd_pending) begin
+      // A job that reached END or COMMIT ends in error when a class flag
+      // is set, with the index of that op, read error first. The flip cycle
+      // looks again in case a flag rises with the last response.
+      JOB_DRAIN, JOB_COMMIT, JOB_FINAL: begin
+        if (reason_end_q && (dma_rd_err || dma_wr_err)) begin
+          rec_valid = 1'b1;
+          rec_code  = dma_rd_err ? ERR_RD_RESP : ERR_WR_RESP;
+          rec_index = end_index_q;
+        end
+        if (state_q == JOB_FINAL) begin
+          state_d = JOB_STATUS;
+        end else if (!dma_wr_pending && !dma_rd_pending) begin
           state_d = JOB_FINAL;
         end
       end
-      JOB_FINAL: state_d = JOB_STATUS;
       JOB_STATUS: begin
         if (ctl_job_rsp_valid) begin
           state_d = JOB_IDLE;
         end
       end
-      default: state_d = JOB_IDLE;
+      default:   state_d = JOB_IDLE;
     endcase
   end
 
-  assign rec_first = rec_valid && (err_code_q == ERR_NONE);
+  assign rec_first = rec_valid && (err_code_q == ERR_NONE) && !abort_pending_q;
 
   // OUTCOME
   assign step_invalid = TRAIN && (step_invalid_q || opt_norm_sat);
@@ -238,12 +253,10 @@ module snr_cp_job
       fin_outcome = OUT_ERROR;
       fin_code    = err_code_q;
       fin_index   = err_index_q;
-    end else if (dma_rd_err) begin
+    end else if (rec_first) begin
       fin_outcome = OUT_ERROR;
-      fin_code    = ERR_RD_RESP;
-    end else if (dma_wr_err) begin
-      fin_outcome = OUT_ERROR;
-      fin_code    = ERR_WR_RESP;
+      fin_code    = rec_code;
+      fin_index   = rec_index;
     end else if (abort_pending_q) begin
       fin_outcome = OUT_ABORTED;
     end else if (reason_commit_q) begin
@@ -255,10 +268,11 @@ module snr_cp_job
 
   // An abort counts from the cycle after its register write. It is taken
   // until the flip cycle (JOB_FINAL), so one written in that cycle is ignored.
+  // A job whose descriptor fetch failed is not abortable.
   always_comb begin
     case (state_q)
       JOB_START, JOB_SETUP, JOB_PRELOAD, JOB_RUN, JOB_STOP, JOB_DRAIN, JOB_COMMIT:
-      abort_window = TRAIN;
+      abort_window = TRAIN && !fetch_err_q;
       default: abort_window = 1'b0;
     endcase
   end
@@ -271,6 +285,8 @@ module snr_cp_job
       fetch_err_q     <= 1'b0;
       preload_done_q  <= 1'b0;
       reason_commit_q <= 1'b0;
+      reason_end_q    <= 1'b0;
+      end_index_q     <= OP_INDEX_NONE;
       prog_line_q     <= '0;
       preload_ops_q   <= '0;
       preload_addr_q  <= '0;
@@ -296,6 +312,7 @@ module snr_cp_job
         fetch_err_q     <= dma_cp_ctl_rsp.error;
         preload_done_q  <= 1'b0;
         reason_commit_q <= 1'b0;
+        reason_end_q    <= 1'b0;
         prog_line_q     <= desc.prog_line;
         preload_ops_q   <= dma_cp_ctl_rsp.error ? '0 : desc.preload_ops;
         preload_addr_q  <= desc.preload_addr[AXI_AW-1:0];
@@ -308,6 +325,10 @@ module snr_cp_job
       end
       if ((state_q == JOB_RUN) && (state_d == JOB_COMMIT)) begin
         reason_commit_q <= 1'b1;
+      end
+      if (job_head_pop && (ctx_head_kind != KIND_ERROR)) begin
+        reason_end_q <= 1'b1;
+        end_index_q  <= ctx_head_index;
       end
       if (rec_first) begin
         err_code_q  <= rec_code;
@@ -329,7 +350,7 @@ module snr_cp_job
       // completion
       if (state_q == JOB_FINAL) begin
         outcome_q <= fin_outcome;
-        status_q  <= {
+        status_q <= {
           fin_index, fin_code, loss_sat, dma_rd_err, dma_wr_err, step_invalid, fin_outcome
         };
       end
@@ -371,7 +392,8 @@ module snr_cp_job
 
   // EVENTS
   assign job_state = state_q;
-  assign job_start = (state_q == JOB_START);
+  // A failed descriptor fetch skips the start actions.
+  assign job_start = (state_q == JOB_START) && !fetch_err_q;
   assign job_flag_clear = job_start;
   assign job_active = (state_q != JOB_IDLE) && (state_q != JOB_FETCH);
   assign job_busy = (state_q != JOB_IDLE);
@@ -382,7 +404,7 @@ module snr_cp_job
   assign job_discard = TRAIN && (state_q == JOB_FINAL) && (fin_outcome != OUT_COMMITTED);
   assign job_commit_busy = (state_q == JOB_COMMIT) || ((state_q == JOB_FINAL) && reason_commit_q);
   assign job_uncommitted = TRAIN && (state_q == JOB_FINAL) &&
-      ((fin_outcome == OUT_DISCARDED) || (fin_outcome == OUT_ABORTED));
+      (fin_outcome != OUT_COMMITTED) && (fin_outcome != OUT_DONE);
 
   // Interrupt causes are raised with the head advance, after the status
   // write has been answered.
@@ -409,9 +431,6 @@ module snr_cp_job
       job_err_valid = 1'b1;
       job_err_code  = rec_code;
       job_err_index = rec_index;
-    end else if ((state_q == JOB_FINAL) && (err_code_q == ERR_NONE) && (fin_code != ERR_NONE)) begin
-      job_err_valid = 1'b1;
-      job_err_code  = fin_code;
     end else if (job_ring_advance && dma_cp_ctl_rsp.error) begin
       job_err_valid = 1'b1;
       job_err_code  = ERR_DESC;
