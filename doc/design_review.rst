@@ -27,7 +27,7 @@ First review
        shared scoreboard, so an inference GEMM waiting on DMA deadlocked.
      - Issued and completed counts are kept per class, and a stopped op
        leaves its class's scoreboard until it is reissued.
-     - not yet covered
+     - Top-level test ``preempt_dma_gemm`` (inference GEMM waits on DMA while a training DMA op is stopped), the command processor's unit testbench, and the sequencer Murphi model, whose shared-scoreboard variant deadlocks.
    * - 2
      - high
      - Commit waited for earlier training ops while already
@@ -36,21 +36,21 @@ First review
      - Commit issues only after every earlier training op has completed,
        and those stay preemptible. Only the write-response drain and the
        flip are not preemptible.
-     - not yet covered
+     - Top-level tests ``latency_writeback`` and ``latency_commit`` (``make -C dv/tb perf``): 316 and 305 cycles to the first inference DMA.
    * - 3
      - high
      - Function-table banks shared by both classes let an inference load
        break a suspended training softmax or every later inference load.
      - Each class has its own double-buffered table set, and an op
        latches its banks for its whole life.
-     - not yet covered
+     - Top-level tests ``vec_table_reload`` and ``vec_table_reload_preempt``, and the vector unit's testbench.
    * - 4
      - high
      - A training DMA write with an absolute address could land on a
        committed region, so an abort changed committed weights.
      - Every DMA write goes through a tensor entry with a size check, and
        the table rejects overlapping entries.
-     - not yet covered
+     - Top-level tests ``err_dma_checks``, ``err_tt_program`` and ``abort_before_commit``, with committed regions compared bit for bit.
    * - 5
      - high
      - A write error response that arrived after the shadow-writing op had
@@ -59,50 +59,50 @@ First review
      - Write bursts carry their class, with a per-class outstanding count
        and sticky error flag. Jobs end only at zero outstanding writes,
        and commit discards on the flag.
-     - not yet covered
+     - Top-level test ``err_write_response`` (late ``SLVERR`` on a shadow write before commit), and the commit Murphi model.
    * - 6
      - high
      - A DMA stop inside a scratchpad line, with 16-byte aligned memory
        rows, lost or corrupted the partial line.
      - A DMA op stops only at a line boundary or a row end, shortening its
        next burst.
-     - not yet covered
+     - Top-level test ``preempt_dma_rows`` and the DMA unit testbench's ``stop_midline`` case.
    * - 7
      - high
      - Reset with bursts open let stale read data become the next
        descriptor and stale W beats join a new burst.
      - ``rst_n`` is the ARESETn of both AXI interfaces, so the memory side
        resets with the block.
-     - not yet covered
+     - Top-level test ``reg_reset_traffic`` and the DMA unit testbench's ``reset_traffic`` case.
    * - 8
      - medium
      - 32-bit vector reductions and a 48-bit loss register wrapped on
        full-scale rows.
      - Reductions are sized from operand widths and the row limit. The
        loss register is 64-bit, saturating, with a sticky flag.
-     - not yet covered
+     - Top-level tests ``vec_layernorm`` and ``vec_loss_saturates``, the vector unit's full-scale cases, and the accumulator assertions in ``snr_vec_chk``.
    * - 9
      - medium
      - Q16.16 masters streamed at half rate into the array.
      - The optimizer writes an INT16 working copy beside every master, and
        the stager takes only INT8 and INT16.
-     - not yet covered
+     - Top-level test ``e2e_train_infer`` compares the working copy with the model's rounded master, and ``util_*`` (``make -C dv/tb perf``) stream INT16 operands.
    * - 10
      - medium
      - INT32 outputs need 128 bytes per row against a 64-byte write port.
      - A skid buffer of 2 x ARRAY lines below the requantizer.
-     - not yet covered
+     - Top-level test ``util_atb`` (``make -C dv/tb perf``): 99.5% with INT32 output.
    * - 11
      - medium
      - The reference step with everything resident needed about 2.3 MiB.
      - Masters and momentum stream through the optimizer, and the program
        keeps the training window within 1.5 MiB.
-     - not yet covered
+     - The step program keeps the training window within 1.5 MiB (``make -C dv/step run``) on the model. The twenty-step run on the RTL is not yet covered.
    * - 12
      - medium
      - An inference program preload was not checked against its window.
      - Preloads are checked against the class window.
-     - not yet covered
+     - Top-level test ``err_preload``.
 
 Second review
 -------------
@@ -123,7 +123,7 @@ Second review
        gradients.
      - A store answers done only after its last write response, and a
        program sets the DMA wait bit on a dependent load.
-     - not yet covered
+     - The sequencer Murphi model (variant with a store done at its last burst fails), the top-level harness memory that applies writes only at their B response, and the step program's interleaving check (``make -C dv/step run``).
    * - S2
      - high
      - An aborted or failed job could end while a unit of its class was
@@ -132,28 +132,28 @@ Second review
      - On abort or error every unit of the class is stopped and must
        respond, and the class's writes drain, before the dirty bits are
        cleared and the job ends.
-     - not yet covered
+     - Top-level tests ``abort_before_commit`` and ``abort_commit_sweep``, and the Murphi models' early-teardown variants.
    * - S3
      - high
      - A read error on a burst of a stopped training DMA op arrived while
        an inference op ran, and was charged to the wrong job or lost.
      - Read bursts carry their class, with a per-class sticky read-error
        flag that fails only that class's job and blocks the commit.
-     - not yet covered
+     - The sequencer Murphi model (variant charging the error to the current op fails). No top-level test injects a read error on a stopped training burst yet.
    * - S4
      - medium
      - A gradient saturated in the array or the vector unit before the
        optimizer did not mark the step invalid.
      - Ops carry a GRAD flag, and a saturation in a training op with the
        flag sets the step-invalid flag.
-     - not yet covered
+     - Not yet covered at the top level. The model and the command processor implement the GRAD rule.
    * - S5
      - high
      - An absolute DMA read let an inference job read a shadow region
        being written, so it saw mixed versions.
      - An absolute read that overlaps either region of a versioned entry
        fails with ``ERR_ABS_READ``.
-     - not yet covered
+     - Top-level test ``err_dma_checks`` (absolute read overlapping a versioned region).
    * - S6
      - medium
      - The head and interrupt could reach the host before the status word
@@ -161,4 +161,4 @@ Second review
        slot.
      - The head and the interrupt cause are updated only after the status
        write's response.
-     - not yet covered
+     - The commit and sequencer Murphi models (head moved at status issue fails), and every top-level test reads the status word at the interrupt with write responses delayed at random.

@@ -140,11 +140,17 @@ preemptions, 0x240 commits, 0x248 discards (training jobs that end
 discarded, aborted or in error), 0x250 DMA bytes moved on the bus by data ops
 (16 for every beat, so a row of ``n`` bytes counts ``16 * ceil(n / 16)``). The low word of a pair is latched with the high
 word when the low word is read, so a LO then HI read pair is consistent.
+Each counter has its own latch, and a HI read before any LO read returns 0.
+``LOSS`` and ``NORM`` are read live. The preemption counter counts inference
+jobs that start while a training job is active. ``STATE`` bit 1 is set while
+a training job and an inference job are both active.
 
 Class numbering is 0 for training and 1 for inference everywhere.
 
 The tensor table fields (``TT_BASE*``, ``TT_SIZE``) are staging registers.
-A write to ``TT_CMD`` programs entry ``TT_INDEX`` from them and resets its
+Any write to ``TT_CMD`` is a command (of kind 0 when byte 0 is not written),
+and one written while another is pending is ignored. It programs entry
+``TT_INDEX`` from them and resets its
 committed and dirty bits to 0. The result is ``busy`` while any job is
 active, ``bad`` if a base is not 64-byte aligned or the size is 0 or not a
 multiple of 64, and ``overlap`` if a region of the new entry overlaps a
@@ -217,8 +223,8 @@ An error response does not end a job by itself unless it fails the op that
 is running, so an error on a burst of a stopped training op sets only the
 training flag and the training job ends in error when it reaches ``END`` or
 ``COMMIT``. When an abort and an error both apply to a training job, the
-first one seen decides the outcome, and an abort outranks a step-invalid
-discard.
+first one seen decides the outcome (an error and an abort in the same cycle
+count the error first), and an abort outranks a step-invalid discard.
 
 Before a job ends, every unit running an op of its class has responded and
 every AXI read and write burst of its class has been answered. A DMA load
@@ -229,7 +235,9 @@ A descriptor fetch that gets an error response ends the job in error with
 ``ERR_DESC`` and op index 0xFFFF, and a preload that gets one ends it with
 ``ERR_RD_RESP`` and op index 0xFFFF. A status write that gets an error
 response leaves the outcome as it was, sets ``ERR_INFO`` to ``ERR_DESC``,
-raises interrupt cause 3 and still advances the head.
+raises interrupt cause 3 and still advances the head. A job whose
+descriptor fetch fails takes none of the start actions (no configuration
+copy, flag clear or pin).
 
 When a job ends, the status word is written to the descriptor's bytes 56..59, and only
 after that write is answered is the head advanced and the interrupt cause

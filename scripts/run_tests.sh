@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Runs every testbench (dv/unit/*/ and dv/tb/) and prints the pass/fail count.
+# Runs the model self-tests, the reference-layer and step checks, every
+# testbench (dv/unit/*/ and dv/tb/) and prints the pass/fail count.
 # A testbench that prints its own "N passed, N failed" line adds those
 # counts, and any other counts as one test. A nonzero exit is always a fail.
 set -uo pipefail
@@ -8,7 +9,7 @@ out_dir=$(realpath -m "${1:-build/test}")
 jobs=${2:-2}
 mkdir -p "$out_dir"
 
-mapfile -t benches < <(ls -d dv/unit/*/Makefile dv/tb/Makefile 2>/dev/null | xargs -r -n1 dirname)
+mapfile -t benches < <(ls -d dv/model/Makefile dv/py/Makefile dv/step/Makefile dv/unit/*/Makefile dv/tb/Makefile 2>/dev/null | xargs -r -n1 dirname)
 if [ ${#benches[@]} -eq 0 ]; then
   echo "test: no testbench found under dv/unit or dv/tb"
   echo "0 passed, 1 failed"

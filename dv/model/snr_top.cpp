@@ -654,10 +654,10 @@ bool Model::run_job(Class cls, JobRecord* record) {
 
   // A job that ends with its class error flag set ends in error.
   auto end_outcome = [&](uint8_t normal, uint32_t pc, uint32_t ops) {
-    if (step.wr_err[cls])
-      finish_job(cls, OUT_ERROR, ERR_WR_RESP, pc, ops, record);
-    else if (step.rd_err[cls])
+    if (step.rd_err[cls])
       finish_job(cls, OUT_ERROR, ERR_RD_RESP, pc, ops, record);
+    else if (step.wr_err[cls])
+      finish_job(cls, OUT_ERROR, ERR_WR_RESP, pc, ops, record);
     else
       finish_job(cls, normal, ERR_NONE, pc, ops, record);
   };

@@ -25,6 +25,9 @@ $(BUILD_DIR):
 run: $(BUILD_DIR)/python
 	PYTHONDONTWRITEBYTECODE=1 $$(cat $(BUILD_DIR)/python) -m pytest -q -p no:cacheprovider \
 	  --junitxml=$(BUILD_DIR)/ref_layer.xml test_ref_layer.py
+	@$(PYTHON) -c 'import sys, xml.etree.ElementTree as et; s = et.parse(sys.argv[1]).getroot().find("testsuite"); \
+	  t, f, e, k = (int(s.get(a)) for a in ("tests", "failures", "errors", "skipped")); \
+	  print(f"{t - f - e - k} passed, {f + e} failed")' $(BUILD_DIR)/ref_layer.xml
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -5,69 +5,70 @@ module snr_cp_chk
 #(
     localparam int unsigned FIFO_COUNT_W = $clog2(OP_FIFO_DEPTH + 1)
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // HOST SIDE
-    input logic                                       s_axil_awready,
-    input logic                                       s_axil_wready,
-    input logic                                       s_axil_arready,
-    input logic                                       s_axil_bvalid,
-    input logic                                       s_axil_bready,
-    input logic       [                          1:0] s_axil_bresp,
-    input logic                                       s_axil_rvalid,
-    input logic                                       s_axil_rready,
-    input logic       [                  AXIL_DW-1:0] s_axil_rdata,
-    input logic       [                          1:0] s_axil_rresp,
-    input logic                                       irq,
+    input logic               s_axil_awready,
+    input logic               s_axil_wready,
+    input logic               s_axil_arready,
+    input logic               s_axil_bvalid,
+    input logic               s_axil_bready,
+    input logic [        1:0] s_axil_bresp,
+    input logic               s_axil_rvalid,
+    input logic               s_axil_rready,
+    input logic [AXIL_DW-1:0] s_axil_rdata,
+    input logic [        1:0] s_axil_rresp,
+    input logic               irq,
 
     // UNIT OP PORTS
-    input logic       [                NUM_UNITS-1:0] seq_op_valid,
-    input logic       [                NUM_UNITS-1:0] unit_op_ready,
-    input unit_op_t                                   seq_op          [NUM_UNITS],
-    input logic       [                NUM_UNITS-1:0] seq_stop,
-    input logic       [                NUM_UNITS-1:0] unit_rsp_valid,
-    input unit_rsp_t                                  unit_rsp        [NUM_UNITS],
-    input slot_state_e                                seq_slot_state  [NUM_UNITS],
-    input job_class_e                                 seq_slot_cls    [NUM_UNITS],
-    input logic       [                NUM_UNITS-1:0] seq_slot_parked,
-    input logic       [NUM_UNITS-1:0][SB_CNT_W-1:0]   seq_issued      [2],
-    input logic       [NUM_UNITS-1:0][SB_CNT_W-1:0]   seq_completed   [2],
+    input logic        [NUM_UNITS-1:0]               seq_op_valid,
+    input logic        [NUM_UNITS-1:0]               unit_op_ready,
+    input unit_op_t                                  seq_op         [NUM_UNITS],
+    input logic        [NUM_UNITS-1:0]               seq_stop,
+    input logic        [NUM_UNITS-1:0]               unit_rsp_valid,
+    input unit_rsp_t                                 unit_rsp       [NUM_UNITS],
+    input slot_state_e                               seq_slot_state [NUM_UNITS],
+    input job_class_e                                seq_slot_cls   [NUM_UNITS],
+    input logic        [NUM_UNITS-1:0]               seq_slot_parked,
+    input logic        [NUM_UNITS-1:0][SB_CNT_W-1:0] seq_issued     [        2],
+    input logic        [NUM_UNITS-1:0][SB_CNT_W-1:0] seq_completed  [        2],
 
     // DMA CONTROL PORT
-    input logic                                       cp_dma_ctl_valid,
-    input logic                                       dma_cp_ctl_ready,
-    input dma_ctl_req_t                               cp_dma_ctl,
-    input logic                                       dma_cp_ctl_rsp_valid,
-    input logic       [                          1:0] dma_cp_wr_pending,
+    input logic               cp_dma_ctl_valid,
+    input logic               dma_cp_ctl_ready,
+    input dma_ctl_req_t       cp_dma_ctl,
+    input logic               dma_cp_ctl_rsp_valid,
+    input logic         [1:0] dma_cp_wr_pending,
+    input logic         [1:0] dma_cp_rd_pending,
 
     // SCRATCHPAD READ PORT
-    input logic                                       cp_spad_req_valid,
-    input logic                                       spad_cp_req_ready,
-    input spad_req_t                                  cp_spad_req,
-    input logic                                       fetch_tag_ready,
+    input logic      cp_spad_req_valid,
+    input logic      spad_cp_req_ready,
+    input spad_req_t cp_spad_req,
+    input logic      fetch_tag_ready,
 
     // OP FIFOS
-    input logic       [                          1:0] job_run,
-    input logic       [             FIFO_COUNT_W-1:0] ctx_fifo_count  [2],
-    input logic       [             FIFO_COUNT_W-1:0] ctx_inflight    [2],
-    input logic       [                          1:0] ctx_fifo_push,
-    input logic       [                          1:0] ctx_fifo_ready,
+    input logic [             1:0] job_run,
+    input logic [FIFO_COUNT_W-1:0] ctx_fifo_count[2],
+    input logic [FIFO_COUNT_W-1:0] ctx_inflight  [2],
+    input logic [             1:0] ctx_fifo_push,
+    input logic [             1:0] ctx_fifo_ready,
 
     // JOBS AND THE VERSION TABLE
-    input job_state_e                                 job_state       [2],
-    input logic       [                          1:0] job_busy,
-    input logic       [                          1:0] job_issue_en,
-    input logic       [                          1:0] job_commit_busy,
-    input logic       [                          1:0] job_ring_advance,
-    input logic                                       infer_hold,
-    input logic                                       reg_tt_busy,
-    input logic                                       cp_tt_prog_valid,
-    input logic                                       cp_tt_pin,
-    input logic                                       cp_tt_commit,
-    input logic                                       cp_tt_discard,
-    input logic                                       cp_unit_train_start,
-    input logic       [                          1:0] cp_dma_flag_clear
+    input job_state_e       job_state          [2],
+    input logic       [1:0] job_busy,
+    input logic       [1:0] job_issue_en,
+    input logic       [1:0] job_commit_busy,
+    input logic       [1:0] job_ring_advance,
+    input logic             infer_hold,
+    input logic             reg_tt_busy,
+    input logic             cp_tt_prog_valid,
+    input logic             cp_tt_pin,
+    input logic             cp_tt_commit,
+    input logic             cp_tt_discard,
+    input logic             cp_unit_train_start,
+    input logic       [1:0] cp_dma_flag_clear
 );
 
   default clocking cb @(posedge clk);
@@ -85,18 +86,23 @@ module snr_cp_chk
                    (seq_op_valid == '0) && !cp_dma_ctl_valid && !cp_spad_req_valid);
 
   // AXI4-LITE
-  a_b_hold : assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+  a_b_hold :
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
   a_r_hold :
-  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata) &&
-                   $stable(s_axil_rresp));
-  a_r_error_zero : assert property (s_axil_rvalid && (s_axil_rresp != 2'b00) |-> s_axil_rdata == '0);
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+  a_r_error_zero :
+  assert property (s_axil_rvalid && (s_axil_rresp != 2'b00) |-> s_axil_rdata == '0);
 
   // UNIT OP PORTS
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
-    logic [SB_CNT_W-1:0] open_train;
-    logic [SB_CNT_W-1:0] open_infer;
-    unit_op_t            op;
-    rsp_status_e         rsp_status;
+    logic        [SB_CNT_W-1:0] open_train;
+    logic        [SB_CNT_W-1:0] open_infer;
+    unit_op_t                   op;
+    rsp_status_e                rsp_status;
 
     assign op = seq_op[u];
     assign rsp_status = unit_rsp[u].status;
@@ -114,23 +120,32 @@ module snr_cp_chk
 
     a_op_hold :
     assert property (seq_op_valid[u] && !unit_op_ready[u] |=> seq_op_valid[u] && (op == op_q));
-    a_op_class : assert property (seq_op_valid[u] |-> op.cls == seq_slot_cls[u]);
-    a_valid_slot : assert property (seq_op_valid[u] == (seq_slot_state[u] == SLOT_PEND));
-    a_stop_in_flight : assert property (seq_stop[u] |-> seq_slot_state[u] == SLOT_RUN);
-    a_stop_held : assert property (seq_stop[u] && !unit_rsp_valid[u] |=> seq_stop[u]);
-    a_rsp_in_flight : assert property (unit_rsp_valid[u] |-> seq_slot_state[u] == SLOT_RUN);
+    a_op_class :
+    assert property (seq_op_valid[u] |-> op.cls == seq_slot_cls[u]);
+    a_valid_slot :
+    assert property (seq_op_valid[u] == (seq_slot_state[u] == SLOT_PEND));
+    a_stop_in_flight :
+    assert property (seq_stop[u] |-> seq_slot_state[u] == SLOT_RUN);
+    a_stop_held :
+    assert property (seq_stop[u] && !unit_rsp_valid[u] |=> seq_stop[u]);
+    a_rsp_in_flight :
+    assert property (unit_rsp_valid[u] |-> seq_slot_state[u] == SLOT_RUN);
     a_stopped_after_stop :
     assert property (unit_rsp_valid[u] && (rsp_status == RSP_STOPPED) |-> seq_stop[u]);
     a_train_stopped_on_hold :
     assert property ((seq_slot_state[u] == SLOT_RUN) && (seq_slot_cls[u] == CLS_TRAIN) &&
                      infer_hold && !unit_rsp_valid[u] |=> seq_stop[u]);
-    a_parked_is_train : assert property (seq_slot_parked[u] |-> job_busy[CLS_TRAIN]);
+    a_parked_is_train :
+    assert property (seq_slot_parked[u] |-> job_busy[CLS_TRAIN]);
 
     // SCOREBOARD
     // Completed never passes issued, and a unit holds at most one op.
-    a_sb_train : assert property (open_train <= SB_CNT_W'(1));
-    a_sb_infer : assert property (open_infer <= SB_CNT_W'(1));
-    a_sb_one_op : assert property ((open_train + open_infer) <= SB_CNT_W'(1));
+    a_sb_train :
+    assert property (open_train <= SB_CNT_W'(1));
+    a_sb_infer :
+    assert property (open_infer <= SB_CNT_W'(1));
+    a_sb_one_op :
+    assert property ((open_train + open_infer) <= SB_CNT_W'(1));
     a_sb_slot :
     assert property ((open_train != '0) == ((seq_slot_state[u] != SLOT_IDLE) &&
                                            (seq_slot_cls[u] == CLS_TRAIN)));
@@ -153,16 +168,23 @@ module snr_cp_chk
   end
 
   a_ctl_hold :
-  assert property (cp_dma_ctl_valid && !dma_cp_ctl_ready |=> cp_dma_ctl_valid && $stable(cp_dma_ctl));
-  a_ctl_one_open : assert property (ctl_open_q |-> !cp_dma_ctl_valid);
-  a_ctl_rsp_open : assert property (dma_cp_ctl_rsp_valid |-> ctl_open_q);
+  assert property (cp_dma_ctl_valid && !dma_cp_ctl_ready |=> cp_dma_ctl_valid && $stable(
+      cp_dma_ctl
+  ));
+  a_ctl_one_open :
+  assert property (ctl_open_q |-> !cp_dma_ctl_valid);
+  a_ctl_rsp_open :
+  assert property (dma_cp_ctl_rsp_valid |-> ctl_open_q);
 
   // SCRATCHPAD READ PORT
   a_spad_hold :
-  assert property (cp_spad_req_valid && !spad_cp_req_ready |=> cp_spad_req_valid &&
-                   $stable(cp_spad_req));
-  a_spad_read_only : assert property (cp_spad_req_valid |-> !cp_spad_req.write);
-  a_spad_tag_room : assert property (cp_spad_req_valid && spad_cp_req_ready |-> fetch_tag_ready);
+  assert property (cp_spad_req_valid && !spad_cp_req_ready |=> cp_spad_req_valid && $stable(
+      cp_spad_req
+  ));
+  a_spad_read_only :
+  assert property (cp_spad_req_valid |-> !cp_spad_req.write);
+  a_spad_tag_room :
+  assert property (cp_spad_req_valid && spad_cp_req_ready |-> fetch_tag_ready);
 
   // OP FIFOS
   for (genvar c = 0; c < 2; c++) begin : g_ctx
@@ -176,30 +198,41 @@ module snr_cp_chk
       end
     end
 
-    a_fifo_no_overflow : assert property (ctx_fifo_push[c] |-> ctx_fifo_ready[c]);
+    a_fifo_no_overflow :
+    assert property (ctx_fifo_push[c] |-> ctx_fifo_ready[c]);
     a_fifo_credit :
     assert property ((32'(ctx_fifo_count[c]) + 32'(ctx_inflight[c])) <= OP_FIFO_DEPTH);
     a_fifo_clean_start :
     assert property (job_run[c] && !run_q |-> (ctx_fifo_count[c] == '0) && (ctx_inflight[c] == '0));
-    a_advance_after_status : assert property (job_ring_advance[c] |-> job_state[c] == JOB_STATUS);
-    a_flag_clear_at_start : assert property (cp_dma_flag_clear[c] |-> job_state[c] == JOB_START);
-    a_drained_at_end : assert property (job_state[c] == JOB_FINAL |-> !dma_cp_wr_pending[c]);
+    a_advance_after_status :
+    assert property (job_ring_advance[c] |-> job_state[c] == JOB_STATUS);
+    a_flag_clear_at_start :
+    assert property (cp_dma_flag_clear[c] |-> job_state[c] == JOB_START);
+    a_drained_at_end :
+    assert property (job_state[c] == JOB_FINAL |-> !dma_cp_wr_pending[c] && !dma_cp_rd_pending[c]);
   end
 
   // CLASS ORDERING
-  a_one_class_issues : assert property (!(job_issue_en[CLS_TRAIN] && job_issue_en[CLS_INFER]));
-  a_train_held : assert property (job_issue_en[CLS_TRAIN] |-> !infer_hold);
+  a_one_class_issues :
+  assert property (!(job_issue_en[CLS_TRAIN] && job_issue_en[CLS_INFER]));
+  a_train_held :
+  assert property (job_issue_en[CLS_TRAIN] |-> !infer_hold);
 
   // COMMIT AND PIN
   // Inference never starts during a commit drain or flip, so a pin sees all
   // old or all new versions.
-  a_commit_train_only : assert property (!job_commit_busy[CLS_INFER]);
-  a_commit_discard_excl : assert property (!(cp_tt_commit && cp_tt_discard));
+  a_commit_train_only :
+  assert property (!job_commit_busy[CLS_INFER]);
+  a_commit_discard_excl :
+  assert property (!(cp_tt_commit && cp_tt_discard));
   a_no_infer_in_commit :
   assert property (job_commit_busy[CLS_TRAIN] |-> job_state[CLS_INFER] == JOB_IDLE);
-  a_pin_outside_commit : assert property (cp_tt_pin |-> !job_commit_busy[CLS_TRAIN]);
-  a_pin_at_start : assert property (cp_tt_pin |-> job_state[CLS_INFER] == JOB_START);
-  a_train_start : assert property (cp_unit_train_start |-> job_state[CLS_TRAIN] == JOB_START);
+  a_pin_outside_commit :
+  assert property (cp_tt_pin |-> !job_commit_busy[CLS_TRAIN]);
+  a_pin_at_start :
+  assert property (cp_tt_pin |-> job_state[CLS_INFER] == JOB_START);
+  a_train_start :
+  assert property (cp_unit_train_start |-> job_state[CLS_TRAIN] == JOB_START);
   a_flip_in_final :
   assert property (cp_tt_commit || cp_tt_discard |-> job_state[CLS_TRAIN] == JOB_FINAL);
   a_flip_quiet :
@@ -207,7 +240,8 @@ module snr_cp_chk
                    (seq_slot_parked == '0));
 
   // TENSOR TABLE PROGRAMMING
-  a_tt_prog_idle : assert property (cp_tt_prog_valid |-> $past(job_busy == '0));
+  a_tt_prog_idle :
+  assert property (cp_tt_prog_valid |-> $past(job_busy == '0));
   a_tt_no_job_start :
   assert property ((job_state[CLS_TRAIN] == JOB_IDLE) && reg_tt_busy |=>
                    job_state[CLS_TRAIN] == JOB_IDLE);
@@ -216,63 +250,68 @@ module snr_cp_chk
                    job_state[CLS_INFER] == JOB_IDLE);
 
   // COVERAGE
-  c_preempt_stop : cover property (seq_stop[UNIT_DMA] && (seq_slot_cls[UNIT_DMA] == CLS_TRAIN));
-  c_parked : cover property (seq_slot_parked != '0);
-  c_commit : cover property (cp_tt_commit);
-  c_discard : cover property (cp_tt_discard);
+  c_preempt_stop :
+  cover property (seq_stop[UNIT_DMA] && (seq_slot_cls[UNIT_DMA] == CLS_TRAIN));
+  c_parked :
+  cover property (seq_slot_parked != '0);
+  c_commit :
+  cover property (cp_tt_commit);
+  c_discard :
+  cover property (cp_tt_discard);
 
 endmodule
 
 bind snr_cp snr_cp_chk u_snr_cp_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .s_axil_awready       (s_axil_awready),
-    .s_axil_wready        (s_axil_wready),
-    .s_axil_arready       (s_axil_arready),
-    .s_axil_bvalid        (s_axil_bvalid),
-    .s_axil_bready        (s_axil_bready),
-    .s_axil_bresp         (s_axil_bresp),
-    .s_axil_rvalid        (s_axil_rvalid),
-    .s_axil_rready        (s_axil_rready),
-    .s_axil_rdata         (s_axil_rdata),
-    .s_axil_rresp         (s_axil_rresp),
-    .irq                  (irq),
-    .seq_op_valid         (seq_op_valid),
-    .unit_op_ready        (unit_op_ready),
-    .seq_op               (seq_op),
-    .seq_stop             (seq_stop),
-    .unit_rsp_valid       (unit_rsp_valid),
-    .unit_rsp             (unit_rsp),
-    .seq_slot_state       (seq_slot_state),
-    .seq_slot_cls         (seq_slot_cls),
-    .seq_slot_parked      (seq_slot_parked),
-    .seq_issued           (seq_issued),
-    .seq_completed        (seq_completed),
-    .cp_dma_ctl_valid     (cp_dma_ctl_valid),
-    .dma_cp_ctl_ready     (dma_cp_ctl_ready),
-    .cp_dma_ctl           (cp_dma_ctl),
-    .dma_cp_ctl_rsp_valid (dma_cp_ctl_rsp_valid),
-    .dma_cp_wr_pending    (dma_cp_wr_pending),
-    .cp_spad_req_valid    (cp_spad_req_valid),
-    .spad_cp_req_ready    (spad_cp_req_ready),
-    .cp_spad_req          (cp_spad_req),
-    .fetch_tag_ready      (fetch_tag_ready),
-    .job_run              (job_run),
-    .ctx_fifo_count       (ctx_fifo_count),
-    .ctx_inflight         (ctx_inflight),
-    .ctx_fifo_push        (ctx_fifo_push),
-    .ctx_fifo_ready       (ctx_fifo_ready),
-    .job_state            (job_state),
-    .job_busy             (job_busy),
-    .job_issue_en         (job_issue_en),
-    .job_commit_busy      (job_commit_busy),
-    .job_ring_advance     (job_ring_advance),
-    .infer_hold           (infer_hold),
-    .reg_tt_busy          (reg_tt_busy),
-    .cp_tt_prog_valid     (cp_tt_prog_valid),
-    .cp_tt_pin            (cp_tt_pin),
-    .cp_tt_commit         (cp_tt_commit),
-    .cp_tt_discard        (cp_tt_discard),
-    .cp_unit_train_start  (cp_unit_train_start),
-    .cp_dma_flag_clear    (cp_dma_flag_clear)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s_axil_awready      (s_axil_awready),
+    .s_axil_wready       (s_axil_wready),
+    .s_axil_arready      (s_axil_arready),
+    .s_axil_bvalid       (s_axil_bvalid),
+    .s_axil_bready       (s_axil_bready),
+    .s_axil_bresp        (s_axil_bresp),
+    .s_axil_rvalid       (s_axil_rvalid),
+    .s_axil_rready       (s_axil_rready),
+    .s_axil_rdata        (s_axil_rdata),
+    .s_axil_rresp        (s_axil_rresp),
+    .irq                 (irq),
+    .seq_op_valid        (seq_op_valid),
+    .unit_op_ready       (unit_op_ready),
+    .seq_op              (seq_op),
+    .seq_stop            (seq_stop),
+    .unit_rsp_valid      (unit_rsp_valid),
+    .unit_rsp            (unit_rsp),
+    .seq_slot_state      (seq_slot_state),
+    .seq_slot_cls        (seq_slot_cls),
+    .seq_slot_parked     (seq_slot_parked),
+    .seq_issued          (seq_issued),
+    .seq_completed       (seq_completed),
+    .cp_dma_ctl_valid    (cp_dma_ctl_valid),
+    .dma_cp_ctl_ready    (dma_cp_ctl_ready),
+    .cp_dma_ctl          (cp_dma_ctl),
+    .dma_cp_ctl_rsp_valid(dma_cp_ctl_rsp_valid),
+    .dma_cp_wr_pending   (dma_cp_wr_pending),
+    .dma_cp_rd_pending   (dma_cp_rd_pending),
+    .cp_spad_req_valid   (cp_spad_req_valid),
+    .spad_cp_req_ready   (spad_cp_req_ready),
+    .cp_spad_req         (cp_spad_req),
+    .fetch_tag_ready     (fetch_tag_ready),
+    .job_run             (job_run),
+    .ctx_fifo_count      (ctx_fifo_count),
+    .ctx_inflight        (ctx_inflight),
+    .ctx_fifo_push       (ctx_fifo_push),
+    .ctx_fifo_ready      (ctx_fifo_ready),
+    .job_state           (job_state),
+    .job_busy            (job_busy),
+    .job_issue_en        (job_issue_en),
+    .job_commit_busy     (job_commit_busy),
+    .job_ring_advance    (job_ring_advance),
+    .infer_hold          (infer_hold),
+    .reg_tt_busy         (reg_tt_busy),
+    .cp_tt_prog_valid    (cp_tt_prog_valid),
+    .cp_tt_pin           (cp_tt_pin),
+    .cp_tt_commit        (cp_tt_commit),
+    .cp_tt_discard       (cp_tt_discard),
+    .cp_unit_train_start (cp_unit_train_start),
+    .cp_dma_flag_clear   (cp_dma_flag_clear)
 );

@@ -7,277 +7,276 @@ module snr_cp
     parameter int unsigned SPAD_BYTES = 256 * 1024,
     parameter int unsigned VEC_LANES = 4
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // AXI4-LITE SUBORDINATE
-    input  logic                          s_axil_awvalid,
-    output logic                          s_axil_awready,
-    input  logic         [   AXIL_AW-1:0] s_axil_awaddr,
-    input  logic         [           2:0] s_axil_awprot,
-    input  logic                          s_axil_wvalid,
-    output logic                          s_axil_wready,
-    input  logic         [   AXIL_DW-1:0] s_axil_wdata,
-    input  logic         [ AXIL_DW/8-1:0] s_axil_wstrb,
-    output logic                          s_axil_bvalid,
-    input  logic                          s_axil_bready,
-    output logic         [           1:0] s_axil_bresp,
-    input  logic                          s_axil_arvalid,
-    output logic                          s_axil_arready,
-    input  logic         [   AXIL_AW-1:0] s_axil_araddr,
-    input  logic         [           2:0] s_axil_arprot,
-    output logic                          s_axil_rvalid,
-    input  logic                          s_axil_rready,
-    output logic         [   AXIL_DW-1:0] s_axil_rdata,
-    output logic         [           1:0] s_axil_rresp,
-    output logic                          irq,
+    input  logic                 s_axil_awvalid,
+    output logic                 s_axil_awready,
+    input  logic [  AXIL_AW-1:0] s_axil_awaddr,
+    input  logic [          2:0] s_axil_awprot,
+    input  logic                 s_axil_wvalid,
+    output logic                 s_axil_wready,
+    input  logic [  AXIL_DW-1:0] s_axil_wdata,
+    input  logic [AXIL_DW/8-1:0] s_axil_wstrb,
+    output logic                 s_axil_bvalid,
+    input  logic                 s_axil_bready,
+    output logic [          1:0] s_axil_bresp,
+    input  logic                 s_axil_arvalid,
+    output logic                 s_axil_arready,
+    input  logic [  AXIL_AW-1:0] s_axil_araddr,
+    input  logic [          2:0] s_axil_arprot,
+    output logic                 s_axil_rvalid,
+    input  logic                 s_axil_rready,
+    output logic [  AXIL_DW-1:0] s_axil_rdata,
+    output logic [          1:0] s_axil_rresp,
+    output logic                 irq,
 
     // UNIT OP PORTS
-    output logic                          cp_dma_op_valid,
-    input  logic                          dma_cp_op_ready,
-    output unit_op_t                      cp_dma_op,
-    output logic                          cp_dma_stop,
-    input  logic                          dma_cp_rsp_valid,
-    input  unit_rsp_t                     dma_cp_rsp,
-    output logic                          cp_gemm_op_valid,
-    input  logic                          gemm_cp_op_ready,
-    output unit_op_t                      cp_gemm_op,
-    output logic                          cp_gemm_stop,
-    input  logic                          gemm_cp_rsp_valid,
-    input  unit_rsp_t                     gemm_cp_rsp,
-    output logic                          cp_vec_op_valid,
-    input  logic                          vec_cp_op_ready,
-    output unit_op_t                      cp_vec_op,
-    output logic                          cp_vec_stop,
-    input  logic                          vec_cp_rsp_valid,
-    input  unit_rsp_t                     vec_cp_rsp,
-    output logic                          cp_opt_op_valid,
-    input  logic                          opt_cp_op_ready,
-    output unit_op_t                      cp_opt_op,
-    output logic                          cp_opt_stop,
-    input  logic                          opt_cp_rsp_valid,
-    input  unit_rsp_t                     opt_cp_rsp,
+    output logic      cp_dma_op_valid,
+    input  logic      dma_cp_op_ready,
+    output unit_op_t  cp_dma_op,
+    output logic      cp_dma_stop,
+    input  logic      dma_cp_rsp_valid,
+    input  unit_rsp_t dma_cp_rsp,
+    output logic      cp_gemm_op_valid,
+    input  logic      gemm_cp_op_ready,
+    output unit_op_t  cp_gemm_op,
+    output logic      cp_gemm_stop,
+    input  logic      gemm_cp_rsp_valid,
+    input  unit_rsp_t gemm_cp_rsp,
+    output logic      cp_vec_op_valid,
+    input  logic      vec_cp_op_ready,
+    output unit_op_t  cp_vec_op,
+    output logic      cp_vec_stop,
+    input  logic      vec_cp_rsp_valid,
+    input  unit_rsp_t vec_cp_rsp,
+    output logic      cp_opt_op_valid,
+    input  logic      opt_cp_op_ready,
+    output unit_op_t  cp_opt_op,
+    output logic      cp_opt_stop,
+    input  logic      opt_cp_rsp_valid,
+    input  unit_rsp_t opt_cp_rsp,
 
     // DMA CONTROL PORT AND CLASS STATUS
-    output logic                          cp_dma_ctl_valid,
-    input  logic                          dma_cp_ctl_ready,
-    output dma_ctl_req_t                  cp_dma_ctl,
-    input  logic                          dma_cp_ctl_rsp_valid,
-    input  dma_ctl_rsp_t                  dma_cp_ctl_rsp,
-    input  logic         [           1:0] dma_cp_wr_pending,
-    input  logic         [           1:0] dma_cp_rd_pending,
-    input  logic         [           1:0] dma_cp_wr_err,
-    input  logic         [           1:0] dma_cp_rd_err,
-    output logic         [           1:0] cp_dma_flag_clear,
+    output logic               cp_dma_ctl_valid,
+    input  logic               dma_cp_ctl_ready,
+    output dma_ctl_req_t       cp_dma_ctl,
+    input  logic               dma_cp_ctl_rsp_valid,
+    input  dma_ctl_rsp_t       dma_cp_ctl_rsp,
+    input  logic         [1:0] dma_cp_wr_pending,
+    input  logic         [1:0] dma_cp_rd_pending,
+    input  logic         [1:0] dma_cp_wr_err,
+    input  logic         [1:0] dma_cp_rd_err,
+    output logic         [1:0] cp_dma_flag_clear,
 
     // TENSOR VERSION TABLE
-    output logic                          cp_tt_prog_valid,
-    output tt_prog_t                      cp_tt_prog,
-    input  logic                          tt_cp_prog_done,
-    input  tt_prog_status_e               tt_cp_prog_status,
-    output logic         [    AXI_AW-1:0] cp_tt_ring_base   [2],
-    output logic         [    AXI_AW-1:0] cp_tt_ring_bytes  [2],
-    output logic                          cp_tt_pin,
-    output logic                          cp_tt_commit,
-    output logic                          cp_tt_discard,
-    input  logic         [TT_ENTRIES-1:0] tt_cp_committed,
-    input  logic         [TT_ENTRIES-1:0] tt_cp_dirty,
+    output logic                             cp_tt_prog_valid,
+    output tt_prog_t                         cp_tt_prog,
+    input  logic                             tt_cp_prog_done,
+    input  tt_prog_status_e                  tt_cp_prog_status,
+    output logic            [    AXI_AW-1:0] cp_tt_ring_base  [2],
+    output logic            [    AXI_AW-1:0] cp_tt_ring_bytes [2],
+    output logic                             cp_tt_pin,
+    output logic                             cp_tt_commit,
+    output logic                             cp_tt_discard,
+    input  logic            [TT_ENTRIES-1:0] tt_cp_committed,
+    input  logic            [TT_ENTRIES-1:0] tt_cp_dirty,
 
     // SCRATCHPAD READ PORT
-    output logic                          cp_spad_req_valid,
-    input  logic                          spad_cp_req_ready,
-    output spad_req_t                     cp_spad_req,
-    input  logic                          spad_cp_rsp_valid,
-    input  logic         [ LINE_BITS-1:0] spad_cp_rsp_data,
+    output logic                      cp_spad_req_valid,
+    input  logic                      spad_cp_req_ready,
+    output spad_req_t                 cp_spad_req,
+    input  logic                      spad_cp_rsp_valid,
+    input  logic      [LINE_BITS-1:0] spad_cp_rsp_data,
 
     // TRAINING STATE
-    output logic                          cp_unit_train_start,
-    output logic         [          31:0] cp_opt_lr,
-    output logic         [          31:0] cp_opt_mu,
-    output logic         [          31:0] cp_opt_scale,
-    input  logic         [          63:0] vec_cp_loss,
-    input  logic                          vec_cp_loss_sat,
-    input  logic         [          63:0] opt_cp_norm,
-    input  logic                          opt_cp_norm_sat,
-    input  logic         [          23:0] vec_cp_table_status,
+    output logic        cp_unit_train_start,
+    output logic [31:0] cp_opt_lr,
+    output logic [31:0] cp_opt_mu,
+    output logic [31:0] cp_opt_scale,
+    input  logic [63:0] vec_cp_loss,
+    input  logic        vec_cp_loss_sat,
+    input  logic [63:0] opt_cp_norm,
+    input  logic        opt_cp_norm_sat,
+    input  logic [23:0] vec_cp_table_status,
 
     // STATISTICS
-    input  logic                          dma_cp_busy,
-    input  logic                          gemm_cp_busy,
-    input  logic                          vec_cp_busy,
-    input  logic                          opt_cp_busy,
-    input  logic                          arr_cp_mac_active,
-    input  logic                          gemm_cp_tile_done,
-    input  logic                          dma_cp_beat
+    input logic dma_cp_busy,
+    input logic gemm_cp_busy,
+    input logic vec_cp_busy,
+    input logic opt_cp_busy,
+    input logic arr_cp_mac_active,
+    input logic gemm_cp_tile_done,
+    input logic dma_cp_beat
 );
 
   localparam int unsigned FIFO_COUNT_W = $clog2(OP_FIFO_DEPTH + 1);
 
   // REGISTER FILE
-  logic            [            3:0]              reg_ring_we        [2];
-  logic            [     AXIL_DW-1:0]             reg_wdata;
-  logic            [   AXIL_DW/8-1:0]             reg_wstrb;
-  logic                                           reg_abort_req;
-  logic                                           reg_tt_busy;
-  logic                                           reg_stats_clear;
-  logic            [            31:0]             reg_act_lr;
-  logic            [            31:0]             reg_act_mu;
-  logic            [            31:0]             reg_act_scale;
-  spad_line_t                                     reg_win_base       [2];
-  spad_line_t                                     reg_win_limit      [2];
-  logic            [     STATE_W-1:0]             job_reg_state;
-  logic            [STEP_FLAGS_W-1:0]             job_reg_step_flags;
-  logic            [       IRQ_W-1:0]             job_reg_irq_set;
-  logic                                           job_reg_err_valid;
-  job_class_e                                     job_reg_err_cls;
-  err_e                                           job_reg_err_code;
-  logic            [  OP_INDEX_W-1:0]             job_reg_err_index;
-  logic            [            63:0]             stats_reg_value    [NUM_STATS];
+  logic         [             3:0]               reg_ring_we          [        2];
+  logic         [     AXIL_DW-1:0]               reg_wdata;
+  logic         [   AXIL_DW/8-1:0]               reg_wstrb;
+  logic                                          reg_abort_req;
+  logic                                          reg_tt_busy;
+  logic                                          reg_stats_clear;
+  logic         [            31:0]               reg_act_lr;
+  logic         [            31:0]               reg_act_mu;
+  logic         [            31:0]               reg_act_scale;
+  spad_line_t                                    reg_win_base         [        2];
+  spad_line_t                                    reg_win_limit        [        2];
+  logic         [     STATE_W-1:0]               job_reg_state;
+  logic         [STEP_FLAGS_W-1:0]               job_reg_step_flags;
+  logic         [       IRQ_W-1:0]               job_reg_irq_set;
+  logic                                          job_reg_err_valid;
+  job_class_e                                    job_reg_err_cls;
+  err_e                                          job_reg_err_code;
+  logic         [  OP_INDEX_W-1:0]               job_reg_err_index;
+  logic         [            63:0]               stats_reg_value      [NUM_STATS];
 
   // RINGS
-  logic            [      AXI_AW-1:0]             ring_base          [2];
-  logic            [             3:0]             ring_size          [2];
-  logic            [  RING_PTR_W-1:0]             ring_head          [2];
-  logic            [  RING_PTR_W-1:0]             ring_tail          [2];
-  logic            [             1:0]             ring_nonempty;
-  logic            [      AXI_AW-1:0]             ring_slot_addr     [2];
+  logic         [      AXI_AW-1:0]               ring_base            [        2];
+  logic         [             3:0]               ring_size            [        2];
+  logic         [  RING_PTR_W-1:0]               ring_head            [        2];
+  logic         [  RING_PTR_W-1:0]               ring_tail            [        2];
+  logic         [             1:0]               ring_nonempty;
+  logic         [      AXI_AW-1:0]               ring_slot_addr       [        2];
 
   // JOBS
-  job_state_e                                     job_state          [2];
-  logic            [             1:0]             job_fetch_hold;
-  logic            [             1:0]             job_ring_advance;
-  logic            [             1:0]             job_ctl_valid;
-  dma_ctl_req_t                                   job_ctl_req        [2];
-  logic            [             1:0]             ctl_job_grant;
-  logic            [             1:0]             ctl_job_rsp_valid;
-  logic            [             1:0]             job_desc_load;
-  logic            [            31:0]             job_prog_line      [2];
-  logic            [             1:0]             job_run;
-  logic            [             1:0]             job_issue_en;
-  logic            [             1:0]             job_may_issue;
-  logic            [             1:0]             job_head_pop;
-  logic            [             1:0]             job_stop;
-  logic            [             1:0]             job_start;
-  logic            [             1:0]             job_active;
-  logic            [             1:0]             job_busy;
-  logic            [             1:0]             job_abort_pending;
-  logic            [             1:0]             job_step_invalid;
-  logic            [             1:0]             job_commit;
-  logic            [             1:0]             job_discard;
-  logic            [             1:0]             job_commit_busy;
-  logic            [             1:0]             job_uncommitted;
-  logic            [       IRQ_W-1:0]             job_irq_set        [2];
-  logic            [             1:0]             job_err_valid;
-  err_e                                           job_err_code       [2];
-  logic            [  OP_INDEX_W-1:0]             job_err_index      [2];
-  logic                                           infer_hold;
-  logic                                           train_preempted;
-  logic                                           train_preempted_q;
+  job_state_e                                    job_state            [        2];
+  logic         [             1:0]               job_fetch_hold;
+  logic         [             1:0]               job_ring_advance;
+  logic         [             1:0]               job_ctl_valid;
+  dma_ctl_req_t                                  job_ctl_req          [        2];
+  logic         [             1:0]               ctl_job_grant;
+  logic         [             1:0]               ctl_job_rsp_valid;
+  logic         [             1:0]               job_desc_load;
+  logic         [            31:0]               job_prog_line        [        2];
+  logic         [             1:0]               job_run;
+  logic         [             1:0]               job_issue_en;
+  logic         [             1:0]               job_may_issue;
+  logic         [             1:0]               job_head_pop;
+  logic         [             1:0]               job_stop;
+  logic         [             1:0]               job_start;
+  logic         [             1:0]               job_active;
+  logic         [             1:0]               job_busy;
+  logic         [             1:0]               job_abort_pending;
+  logic         [             1:0]               job_step_invalid;
+  logic         [             1:0]               job_commit;
+  logic         [             1:0]               job_discard;
+  logic         [             1:0]               job_commit_busy;
+  logic         [             1:0]               job_uncommitted;
+  logic         [       IRQ_W-1:0]               job_irq_set          [        2];
+  logic         [             1:0]               job_err_valid;
+  err_e                                          job_err_code         [        2];
+  logic         [  OP_INDEX_W-1:0]               job_err_index        [        2];
+  logic                                          infer_hold;
+  logic                                          train_preempted;
 
   // CONTEXTS
-  logic            [             1:0]             ctx_idle;
-  logic            [             1:0]             ctx_fetch_valid;
-  spad_line_t                                     ctx_fetch_line     [2];
-  logic            [  OP_INDEX_W-1:0]             ctx_fetch_index    [2];
-  logic            [             1:0]             ctx_fetch_epoch;
-  logic            [             1:0]             fetch_ctx_grant;
-  logic            [             1:0]             fetch_ctx_rsp_valid;
-  logic            [   LINE_BITS-1:0]             fetch_ctx_rsp_data;
-  logic            [  OP_INDEX_W-1:0]             fetch_ctx_rsp_index;
-  logic                                           fetch_ctx_rsp_epoch;
-  logic                                           fetch_tag_ready;
-  logic            [             1:0]             ctx_head_valid;
-  op_entry_t                                      ctx_head           [2];
-  logic            [    NUM_ARGS-1:0][31:0]       ctx_args           [2];
+  logic         [             1:0]               ctx_idle;
+  logic         [             1:0]               ctx_fetch_valid;
+  spad_line_t                                    ctx_fetch_line       [        2];
+  logic         [  OP_INDEX_W-1:0]               ctx_fetch_index      [        2];
+  logic         [             1:0]               ctx_fetch_epoch;
+  logic         [             1:0]               fetch_ctx_grant;
+  logic         [             1:0]               fetch_ctx_rsp_valid;
+  logic         [   LINE_BITS-1:0]               fetch_ctx_rsp_data;
+  logic         [  OP_INDEX_W-1:0]               fetch_ctx_rsp_index;
+  logic                                          fetch_ctx_rsp_epoch;
+  logic                                          fetch_tag_ready;
+  logic         [             1:0]               ctx_head_valid;
+  op_entry_t                                     ctx_head             [        2];
+  logic         [    NUM_ARGS-1:0][        31:0] ctx_args             [        2];
   // The bound checker is the only reader of the observation signals.
   // verilator lint_off UNUSEDSIGNAL
-  logic            [FIFO_COUNT_W-1:0]             ctx_fifo_count     [2];
-  logic            [FIFO_COUNT_W-1:0]             ctx_inflight       [2];
-  slot_state_e                                    seq_slot_state     [NUM_UNITS];
-  job_class_e                                     seq_slot_cls       [NUM_UNITS];
-  logic            [   NUM_UNITS-1:0][SB_CNT_W-1:0] seq_issued       [2];
-  logic            [   NUM_UNITS-1:0][SB_CNT_W-1:0] seq_completed    [2];
+  logic         [FIFO_COUNT_W-1:0]               ctx_fifo_count       [        2];
+  logic         [FIFO_COUNT_W-1:0]               ctx_inflight         [        2];
+  slot_state_e                                   seq_slot_state       [NUM_UNITS];
+  job_class_e                                    seq_slot_cls         [NUM_UNITS];
+  logic         [   NUM_UNITS-1:0][SB_CNT_W-1:0] seq_issued           [        2];
+  logic         [   NUM_UNITS-1:0][SB_CNT_W-1:0] seq_completed        [        2];
   // verilator lint_on UNUSEDSIGNAL
-  logic            [             1:0]             ctx_fifo_push;
-  logic            [             1:0]             ctx_fifo_ready;
+  logic         [             1:0]               ctx_fifo_push;
+  logic         [             1:0]               ctx_fifo_ready;
 
   // SEQUENCER
-  logic            [             1:0]             seq_head_pop;
-  logic            [             1:0]             seq_quiet;
-  logic                                           seq_parked;
-  logic            [             1:0]             seq_err_valid;
-  err_e                                           seq_err_code       [2];
-  logic            [  OP_INDEX_W-1:0]             seq_err_index      [2];
-  logic                                           seq_step_invalid_set;
-  logic            [   NUM_UNITS-1:0]             seq_op_valid;
-  logic            [   NUM_UNITS-1:0]             unit_op_ready;
-  unit_op_t                                       seq_op             [NUM_UNITS];
-  logic            [   NUM_UNITS-1:0]             seq_stop;
-  logic            [   NUM_UNITS-1:0]             unit_rsp_valid;
-  unit_rsp_t                                      unit_rsp           [NUM_UNITS];
-  logic            [   NUM_UNITS-1:0]             seq_slot_parked;
+  logic         [             1:0]               seq_head_pop;
+  logic         [             1:0]               seq_quiet;
+  logic                                          seq_parked;
+  logic         [             1:0]               seq_err_valid;
+  err_e                                          seq_err_code         [        2];
+  logic         [  OP_INDEX_W-1:0]               seq_err_index        [        2];
+  logic                                          seq_step_invalid_set;
+  logic         [   NUM_UNITS-1:0]               seq_op_valid;
+  logic         [   NUM_UNITS-1:0]               unit_op_ready;
+  unit_op_t                                      seq_op               [NUM_UNITS];
+  logic         [   NUM_UNITS-1:0]               seq_stop;
+  logic         [   NUM_UNITS-1:0]               unit_rsp_valid;
+  unit_rsp_t                                     unit_rsp             [NUM_UNITS];
+  logic         [   NUM_UNITS-1:0]               seq_slot_parked;
 
   // REGISTERS
   snr_cp_regs #(
-      .ARRAY      (ARRAY),
-      .SPAD_BYTES (SPAD_BYTES),
-      .VEC_LANES  (VEC_LANES)
+      .ARRAY     (ARRAY),
+      .SPAD_BYTES(SPAD_BYTES),
+      .VEC_LANES (VEC_LANES)
   ) u_regs (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .s_axil_awvalid      (s_axil_awvalid),
-      .s_axil_awready      (s_axil_awready),
-      .s_axil_awaddr       (s_axil_awaddr),
-      .s_axil_wvalid       (s_axil_wvalid),
-      .s_axil_wready       (s_axil_wready),
-      .s_axil_wdata        (s_axil_wdata),
-      .s_axil_wstrb        (s_axil_wstrb),
-      .s_axil_bvalid       (s_axil_bvalid),
-      .s_axil_bready       (s_axil_bready),
-      .s_axil_bresp        (s_axil_bresp),
-      .s_axil_arvalid      (s_axil_arvalid),
-      .s_axil_arready      (s_axil_arready),
-      .s_axil_araddr       (s_axil_araddr),
-      .s_axil_rvalid       (s_axil_rvalid),
-      .s_axil_rready       (s_axil_rready),
-      .s_axil_rdata        (s_axil_rdata),
-      .s_axil_rresp        (s_axil_rresp),
-      .irq                 (irq),
-      .reg_ring_we         (reg_ring_we),
-      .reg_wdata           (reg_wdata),
-      .reg_wstrb           (reg_wstrb),
-      .ring_reg_base       (ring_base),
-      .ring_reg_size       (ring_size),
-      .ring_reg_head       (ring_head),
-      .ring_reg_tail       (ring_tail),
-      .reg_abort_req       (reg_abort_req),
-      .job_reg_state       (job_reg_state),
-      .job_reg_irq_set     (job_reg_irq_set),
-      .job_reg_err_valid   (job_reg_err_valid),
-      .job_reg_err_cls     (job_reg_err_cls),
-      .job_reg_err_code    (job_reg_err_code),
-      .job_reg_err_index   (job_reg_err_index),
-      .job_reg_any_busy    (job_busy != '0),
-      .reg_tt_busy         (reg_tt_busy),
-      .job_reg_train_copy  (job_start[CLS_TRAIN]),
-      .job_reg_infer_copy  (job_start[CLS_INFER]),
-      .reg_act_lr          (reg_act_lr),
-      .reg_act_mu          (reg_act_mu),
-      .reg_act_scale       (reg_act_scale),
-      .reg_win_base        (reg_win_base),
-      .reg_win_limit       (reg_win_limit),
-      .cp_tt_prog_valid    (cp_tt_prog_valid),
-      .cp_tt_prog          (cp_tt_prog),
-      .tt_cp_prog_done     (tt_cp_prog_done),
-      .tt_cp_prog_status   (tt_cp_prog_status),
-      .tt_cp_committed     (tt_cp_committed),
-      .tt_cp_dirty         (tt_cp_dirty),
-      .vec_cp_loss         (vec_cp_loss),
-      .opt_cp_norm         (opt_cp_norm),
-      .job_reg_step_flags  (job_reg_step_flags),
-      .vec_cp_table_status (vec_cp_table_status),
-      .stats_reg_value     (stats_reg_value),
-      .reg_stats_clear     (reg_stats_clear)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_axil_awvalid     (s_axil_awvalid),
+      .s_axil_awready     (s_axil_awready),
+      .s_axil_awaddr      (s_axil_awaddr),
+      .s_axil_wvalid      (s_axil_wvalid),
+      .s_axil_wready      (s_axil_wready),
+      .s_axil_wdata       (s_axil_wdata),
+      .s_axil_wstrb       (s_axil_wstrb),
+      .s_axil_bvalid      (s_axil_bvalid),
+      .s_axil_bready      (s_axil_bready),
+      .s_axil_bresp       (s_axil_bresp),
+      .s_axil_arvalid     (s_axil_arvalid),
+      .s_axil_arready     (s_axil_arready),
+      .s_axil_araddr      (s_axil_araddr),
+      .s_axil_rvalid      (s_axil_rvalid),
+      .s_axil_rready      (s_axil_rready),
+      .s_axil_rdata       (s_axil_rdata),
+      .s_axil_rresp       (s_axil_rresp),
+      .irq                (irq),
+      .reg_ring_we        (reg_ring_we),
+      .reg_wdata          (reg_wdata),
+      .reg_wstrb          (reg_wstrb),
+      .ring_reg_base      (ring_base),
+      .ring_reg_size      (ring_size),
+      .ring_reg_head      (ring_head),
+      .ring_reg_tail      (ring_tail),
+      .reg_abort_req      (reg_abort_req),
+      .job_reg_state      (job_reg_state),
+      .job_reg_irq_set    (job_reg_irq_set),
+      .job_reg_err_valid  (job_reg_err_valid),
+      .job_reg_err_cls    (job_reg_err_cls),
+      .job_reg_err_code   (job_reg_err_code),
+      .job_reg_err_index  (job_reg_err_index),
+      .job_reg_any_busy   (job_busy != '0),
+      .reg_tt_busy        (reg_tt_busy),
+      .job_reg_train_copy (job_start[CLS_TRAIN]),
+      .job_reg_infer_copy (job_start[CLS_INFER]),
+      .reg_act_lr         (reg_act_lr),
+      .reg_act_mu         (reg_act_mu),
+      .reg_act_scale      (reg_act_scale),
+      .reg_win_base       (reg_win_base),
+      .reg_win_limit      (reg_win_limit),
+      .cp_tt_prog_valid   (cp_tt_prog_valid),
+      .cp_tt_prog         (cp_tt_prog),
+      .tt_cp_prog_done    (tt_cp_prog_done),
+      .tt_cp_prog_status  (tt_cp_prog_status),
+      .tt_cp_committed    (tt_cp_committed),
+      .tt_cp_dirty        (tt_cp_dirty),
+      .vec_cp_loss        (vec_cp_loss),
+      .opt_cp_norm        (opt_cp_norm),
+      .job_reg_step_flags (job_reg_step_flags),
+      .vec_cp_table_status(vec_cp_table_status),
+      .stats_reg_value    (stats_reg_value),
+      .reg_stats_clear    (reg_stats_clear)
   );
 
   assign cp_opt_lr    = reg_act_lr;
@@ -293,7 +292,7 @@ module snr_cp
   assign job_may_issue[CLS_INFER] = 1'b1;
   assign job_fetch_hold[CLS_TRAIN] = reg_tt_busy;
   assign job_fetch_hold[CLS_INFER] = reg_tt_busy || job_commit_busy[CLS_TRAIN];
-  assign train_preempted = (job_state[CLS_TRAIN] == JOB_RUN) && infer_hold;
+  assign train_preempted = job_active[CLS_TRAIN] && job_active[CLS_INFER];
 
   for (genvar c = 0; c < 2; c++) begin : g_class
     localparam job_class_e CLS = job_class_e'(c);
@@ -301,152 +300,152 @@ module snr_cp
 
     // RING
     snr_cp_ring u_ring (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .reg_ring_we      (reg_ring_we[c]),
-        .reg_wdata        (reg_wdata),
-        .reg_wstrb        (reg_wstrb),
-        .job_busy         (job_busy[c]),
-        .job_ring_advance (job_ring_advance[c]),
-        .ring_base        (ring_base[c]),
-        .ring_size        (ring_size[c]),
-        .ring_head        (ring_head[c]),
-        .ring_tail        (ring_tail[c]),
-        .ring_nonempty    (ring_nonempty[c]),
-        .ring_slot_addr   (ring_slot_addr[c]),
-        .ring_bytes       (cp_tt_ring_bytes[c])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .reg_ring_we     (reg_ring_we[c]),
+        .reg_wdata       (reg_wdata),
+        .reg_wstrb       (reg_wstrb),
+        .job_busy        (job_busy[c]),
+        .job_ring_advance(job_ring_advance[c]),
+        .ring_base       (ring_base[c]),
+        .ring_size       (ring_size[c]),
+        .ring_head       (ring_head[c]),
+        .ring_tail       (ring_tail[c]),
+        .ring_nonempty   (ring_nonempty[c]),
+        .ring_slot_addr  (ring_slot_addr[c]),
+        .ring_bytes      (cp_tt_ring_bytes[c])
     );
 
     assign cp_tt_ring_base[c] = ring_base[c];
 
     // JOB
     snr_cp_job #(
-        .CLS (CLS)
+        .CLS(CLS)
     ) u_job (
-        .clk                  (clk),
-        .rst_n                (rst_n),
-        .ring_nonempty        (ring_nonempty[c]),
-        .ring_slot_addr       (ring_slot_addr[c]),
-        .job_fetch_hold       (job_fetch_hold[c]),
-        .job_ring_advance     (job_ring_advance[c]),
-        .job_ctl_valid        (job_ctl_valid[c]),
-        .job_ctl_req          (job_ctl_req[c]),
-        .ctl_job_grant        (ctl_job_grant[c]),
-        .ctl_job_rsp_valid    (ctl_job_rsp_valid[c]),
-        .dma_cp_ctl_rsp       (dma_cp_ctl_rsp),
-        .win_base             (reg_win_base[c]),
-        .win_limit            (reg_win_limit[c]),
-        .job_desc_load        (job_desc_load[c]),
-        .job_prog_line        (job_prog_line[c]),
-        .job_run              (job_run[c]),
-        .job_issue_en         (job_issue_en[c]),
-        .job_may_issue        (job_may_issue[c]),
-        .ctx_idle             (ctx_idle[c]),
-        .ctx_head_valid       (ctx_head_valid[c]),
-        .ctx_head_kind        (ctx_head[c].kind),
-        .ctx_head_err         (ctx_head[c].err),
-        .ctx_head_index       (ctx_head[c].index),
-        .job_head_pop         (job_head_pop[c]),
-        .seq_quiet            (seq_quiet[c]),
-        .seq_parked           (TRAIN && seq_parked),
-        .seq_err_valid        (seq_err_valid[c]),
-        .seq_err_code         (seq_err_code[c]),
-        .seq_err_index        (seq_err_index[c]),
-        .seq_step_invalid_set (TRAIN && seq_step_invalid_set),
-        .job_stop             (job_stop[c]),
-        .dma_wr_pending       (dma_cp_wr_pending[c]),
-        .dma_rd_pending       (dma_cp_rd_pending[c]),
-        .dma_rd_err           (dma_cp_rd_err[c]),
-        .dma_wr_err           (dma_cp_wr_err[c]),
-        .job_flag_clear       (cp_dma_flag_clear[c]),
-        .reg_abort_req        (TRAIN && reg_abort_req),
-        .opt_norm_sat         (TRAIN && opt_cp_norm_sat),
-        .vec_loss_sat         (TRAIN && vec_cp_loss_sat),
-        .job_abort_pending    (job_abort_pending[c]),
-        .job_step_invalid     (job_step_invalid[c]),
-        .job_commit           (job_commit[c]),
-        .job_discard          (job_discard[c]),
-        .job_commit_busy      (job_commit_busy[c]),
-        .job_state            (job_state[c]),
-        .job_start            (job_start[c]),
-        .job_active           (job_active[c]),
-        .job_busy             (job_busy[c]),
-        .job_irq_set          (job_irq_set[c]),
-        .job_err_valid        (job_err_valid[c]),
-        .job_err_code         (job_err_code[c]),
-        .job_err_index        (job_err_index[c]),
-        .job_uncommitted      (job_uncommitted[c])
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .ring_nonempty       (ring_nonempty[c]),
+        .ring_slot_addr      (ring_slot_addr[c]),
+        .job_fetch_hold      (job_fetch_hold[c]),
+        .job_ring_advance    (job_ring_advance[c]),
+        .job_ctl_valid       (job_ctl_valid[c]),
+        .job_ctl_req         (job_ctl_req[c]),
+        .ctl_job_grant       (ctl_job_grant[c]),
+        .ctl_job_rsp_valid   (ctl_job_rsp_valid[c]),
+        .dma_cp_ctl_rsp      (dma_cp_ctl_rsp),
+        .win_base            (reg_win_base[c]),
+        .win_limit           (reg_win_limit[c]),
+        .job_desc_load       (job_desc_load[c]),
+        .job_prog_line       (job_prog_line[c]),
+        .job_run             (job_run[c]),
+        .job_issue_en        (job_issue_en[c]),
+        .job_may_issue       (job_may_issue[c]),
+        .ctx_idle            (ctx_idle[c]),
+        .ctx_head_valid      (ctx_head_valid[c]),
+        .ctx_head_kind       (ctx_head[c].kind),
+        .ctx_head_err        (ctx_head[c].err),
+        .ctx_head_index      (ctx_head[c].index),
+        .job_head_pop        (job_head_pop[c]),
+        .seq_quiet           (seq_quiet[c]),
+        .seq_parked          (TRAIN && seq_parked),
+        .seq_err_valid       (seq_err_valid[c]),
+        .seq_err_code        (seq_err_code[c]),
+        .seq_err_index       (seq_err_index[c]),
+        .seq_step_invalid_set(TRAIN && seq_step_invalid_set),
+        .job_stop            (job_stop[c]),
+        .dma_wr_pending      (dma_cp_wr_pending[c]),
+        .dma_rd_pending      (dma_cp_rd_pending[c]),
+        .dma_rd_err          (dma_cp_rd_err[c]),
+        .dma_wr_err          (dma_cp_wr_err[c]),
+        .job_flag_clear      (cp_dma_flag_clear[c]),
+        .reg_abort_req       (TRAIN && reg_abort_req),
+        .opt_norm_sat        (TRAIN && opt_cp_norm_sat),
+        .vec_loss_sat        (TRAIN && vec_cp_loss_sat),
+        .job_abort_pending   (job_abort_pending[c]),
+        .job_step_invalid    (job_step_invalid[c]),
+        .job_commit          (job_commit[c]),
+        .job_discard         (job_discard[c]),
+        .job_commit_busy     (job_commit_busy[c]),
+        .job_state           (job_state[c]),
+        .job_start           (job_start[c]),
+        .job_active          (job_active[c]),
+        .job_busy            (job_busy[c]),
+        .job_irq_set         (job_irq_set[c]),
+        .job_err_valid       (job_err_valid[c]),
+        .job_err_code        (job_err_code[c]),
+        .job_err_index       (job_err_index[c]),
+        .job_uncommitted     (job_uncommitted[c])
     );
 
     // PROGRAM CONTEXT
     snr_cp_ctx #(
-        .CLS   (CLS),
-        .DEPTH (OP_FIFO_DEPTH)
+        .CLS  (CLS),
+        .DEPTH(OP_FIFO_DEPTH)
     ) u_ctx (
-        .clk                 (clk),
-        .rst_n               (rst_n),
-        .job_desc_load       (job_desc_load[c]),
-        .dma_cp_ctl_rsp      (dma_cp_ctl_rsp),
-        .job_prog_line       (job_prog_line[c]),
-        .job_run             (job_run[c]),
-        .job_issue_en        (job_issue_en[c]),
-        .win_base            (reg_win_base[c]),
-        .win_limit           (reg_win_limit[c]),
-        .ctx_idle            (ctx_idle[c]),
-        .ctx_fetch_valid     (ctx_fetch_valid[c]),
-        .ctx_fetch_line      (ctx_fetch_line[c]),
-        .ctx_fetch_index     (ctx_fetch_index[c]),
-        .ctx_fetch_epoch     (ctx_fetch_epoch[c]),
-        .fetch_ctx_grant     (fetch_ctx_grant[c]),
-        .fetch_ctx_rsp_valid (fetch_ctx_rsp_valid[c]),
-        .fetch_ctx_rsp_data  (fetch_ctx_rsp_data),
-        .fetch_ctx_rsp_index (fetch_ctx_rsp_index),
-        .fetch_ctx_rsp_epoch (fetch_ctx_rsp_epoch),
-        .ctx_head_valid      (ctx_head_valid[c]),
-        .ctx_head            (ctx_head[c]),
-        .seq_head_pop        (seq_head_pop[c]),
-        .job_head_pop        (job_head_pop[c]),
-        .ctx_args            (ctx_args[c]),
-        .ctx_fifo_count      (ctx_fifo_count[c]),
-        .ctx_inflight        (ctx_inflight[c]),
-        .ctx_fifo_push       (ctx_fifo_push[c]),
-        .ctx_fifo_ready      (ctx_fifo_ready[c])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .job_desc_load      (job_desc_load[c]),
+        .dma_cp_ctl_rsp     (dma_cp_ctl_rsp),
+        .job_prog_line      (job_prog_line[c]),
+        .job_run            (job_run[c]),
+        .job_issue_en       (job_issue_en[c]),
+        .win_base           (reg_win_base[c]),
+        .win_limit          (reg_win_limit[c]),
+        .ctx_idle           (ctx_idle[c]),
+        .ctx_fetch_valid    (ctx_fetch_valid[c]),
+        .ctx_fetch_line     (ctx_fetch_line[c]),
+        .ctx_fetch_index    (ctx_fetch_index[c]),
+        .ctx_fetch_epoch    (ctx_fetch_epoch[c]),
+        .fetch_ctx_grant    (fetch_ctx_grant[c]),
+        .fetch_ctx_rsp_valid(fetch_ctx_rsp_valid[c]),
+        .fetch_ctx_rsp_data (fetch_ctx_rsp_data),
+        .fetch_ctx_rsp_index(fetch_ctx_rsp_index),
+        .fetch_ctx_rsp_epoch(fetch_ctx_rsp_epoch),
+        .ctx_head_valid     (ctx_head_valid[c]),
+        .ctx_head           (ctx_head[c]),
+        .seq_head_pop       (seq_head_pop[c]),
+        .job_head_pop       (job_head_pop[c]),
+        .ctx_args           (ctx_args[c]),
+        .ctx_fifo_count     (ctx_fifo_count[c]),
+        .ctx_inflight       (ctx_inflight[c]),
+        .ctx_fifo_push      (ctx_fifo_push[c]),
+        .ctx_fifo_ready     (ctx_fifo_ready[c])
     );
   end
 
   // DMA CONTROL PORT
   snr_cp_ctl u_ctl (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .job_ctl_valid        (job_ctl_valid),
-      .job_ctl_req          (job_ctl_req),
-      .ctl_job_grant        (ctl_job_grant),
-      .ctl_job_rsp_valid    (ctl_job_rsp_valid),
-      .cp_dma_ctl_valid     (cp_dma_ctl_valid),
-      .dma_cp_ctl_ready     (dma_cp_ctl_ready),
-      .cp_dma_ctl           (cp_dma_ctl),
-      .dma_cp_ctl_rsp_valid (dma_cp_ctl_rsp_valid)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .job_ctl_valid       (job_ctl_valid),
+      .job_ctl_req         (job_ctl_req),
+      .ctl_job_grant       (ctl_job_grant),
+      .ctl_job_rsp_valid   (ctl_job_rsp_valid),
+      .cp_dma_ctl_valid    (cp_dma_ctl_valid),
+      .dma_cp_ctl_ready    (dma_cp_ctl_ready),
+      .cp_dma_ctl          (cp_dma_ctl),
+      .dma_cp_ctl_rsp_valid(dma_cp_ctl_rsp_valid)
   );
 
   // OP FETCH
   snr_cp_fetch u_fetch (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ctx_fetch_valid     (ctx_fetch_valid),
-      .ctx_fetch_line      (ctx_fetch_line),
-      .ctx_fetch_index     (ctx_fetch_index),
-      .ctx_fetch_epoch     (ctx_fetch_epoch),
-      .fetch_ctx_grant     (fetch_ctx_grant),
-      .fetch_ctx_rsp_valid (fetch_ctx_rsp_valid),
-      .fetch_ctx_rsp_data  (fetch_ctx_rsp_data),
-      .fetch_ctx_rsp_index (fetch_ctx_rsp_index),
-      .fetch_ctx_rsp_epoch (fetch_ctx_rsp_epoch),
-      .cp_spad_req_valid   (cp_spad_req_valid),
-      .spad_cp_req_ready   (spad_cp_req_ready),
-      .cp_spad_req         (cp_spad_req),
-      .spad_cp_rsp_valid   (spad_cp_rsp_valid),
-      .spad_cp_rsp_data    (spad_cp_rsp_data),
-      .fetch_tag_ready     (fetch_tag_ready)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctx_fetch_valid    (ctx_fetch_valid),
+      .ctx_fetch_line     (ctx_fetch_line),
+      .ctx_fetch_index    (ctx_fetch_index),
+      .ctx_fetch_epoch    (ctx_fetch_epoch),
+      .fetch_ctx_grant    (fetch_ctx_grant),
+      .fetch_ctx_rsp_valid(fetch_ctx_rsp_valid),
+      .fetch_ctx_rsp_data (fetch_ctx_rsp_data),
+      .fetch_ctx_rsp_index(fetch_ctx_rsp_index),
+      .fetch_ctx_rsp_epoch(fetch_ctx_rsp_epoch),
+      .cp_spad_req_valid  (cp_spad_req_valid),
+      .spad_cp_req_ready  (spad_cp_req_ready),
+      .cp_spad_req        (cp_spad_req),
+      .spad_cp_rsp_valid  (spad_cp_rsp_valid),
+      .spad_cp_rsp_data   (spad_cp_rsp_data),
+      .fetch_tag_ready    (fetch_tag_ready)
   );
 
   // OP ISSUE
@@ -458,53 +457,53 @@ module snr_cp
   assign unit_rsp[UNIT_OPT] = opt_cp_rsp;
 
   snr_cp_seq u_seq (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .ctx_head_valid       (ctx_head_valid),
-      .ctx_head             (ctx_head),
-      .ctx_args             (ctx_args),
-      .seq_head_pop         (seq_head_pop),
-      .job_issue_en         (job_issue_en),
-      .job_stop             (job_stop),
-      .seq_train_hold       (infer_hold),
-      .win_base             (reg_win_base),
-      .win_limit            (reg_win_limit),
-      .seq_quiet            (seq_quiet),
-      .seq_parked           (seq_parked),
-      .seq_err_valid        (seq_err_valid),
-      .seq_err_code         (seq_err_code),
-      .seq_err_index        (seq_err_index),
-      .seq_step_invalid_set (seq_step_invalid_set),
-      .seq_op_valid         (seq_op_valid),
-      .unit_op_ready        (unit_op_ready),
-      .seq_op               (seq_op),
-      .seq_stop             (seq_stop),
-      .unit_rsp_valid       (unit_rsp_valid),
-      .unit_rsp             (unit_rsp),
-      .seq_slot_state       (seq_slot_state),
-      .seq_slot_cls         (seq_slot_cls),
-      .seq_slot_parked      (seq_slot_parked),
-      .seq_issued           (seq_issued),
-      .seq_completed        (seq_completed)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctx_head_valid      (ctx_head_valid),
+      .ctx_head            (ctx_head),
+      .ctx_args            (ctx_args),
+      .seq_head_pop        (seq_head_pop),
+      .job_issue_en        (job_issue_en),
+      .job_stop            (job_stop),
+      .seq_train_hold      (infer_hold),
+      .win_base            (reg_win_base),
+      .win_limit           (reg_win_limit),
+      .seq_quiet           (seq_quiet),
+      .seq_parked          (seq_parked),
+      .seq_err_valid       (seq_err_valid),
+      .seq_err_code        (seq_err_code),
+      .seq_err_index       (seq_err_index),
+      .seq_step_invalid_set(seq_step_invalid_set),
+      .seq_op_valid        (seq_op_valid),
+      .unit_op_ready       (unit_op_ready),
+      .seq_op              (seq_op),
+      .seq_stop            (seq_stop),
+      .unit_rsp_valid      (unit_rsp_valid),
+      .unit_rsp            (unit_rsp),
+      .seq_slot_state      (seq_slot_state),
+      .seq_slot_cls        (seq_slot_cls),
+      .seq_slot_parked     (seq_slot_parked),
+      .seq_issued          (seq_issued),
+      .seq_completed       (seq_completed)
   );
 
-  assign cp_dma_op_valid  = seq_op_valid[UNIT_DMA];
-  assign cp_dma_op        = seq_op[UNIT_DMA];
-  assign cp_dma_stop      = seq_stop[UNIT_DMA];
-  assign cp_gemm_op_valid = seq_op_valid[UNIT_GEMM];
-  assign cp_gemm_op       = seq_op[UNIT_GEMM];
-  assign cp_gemm_stop     = seq_stop[UNIT_GEMM];
-  assign cp_vec_op_valid  = seq_op_valid[UNIT_VEC];
-  assign cp_vec_op        = seq_op[UNIT_VEC];
-  assign cp_vec_stop      = seq_stop[UNIT_VEC];
-  assign cp_opt_op_valid  = seq_op_valid[UNIT_OPT];
-  assign cp_opt_op        = seq_op[UNIT_OPT];
-  assign cp_opt_stop      = seq_stop[UNIT_OPT];
+  assign cp_dma_op_valid     = seq_op_valid[UNIT_DMA];
+  assign cp_dma_op           = seq_op[UNIT_DMA];
+  assign cp_dma_stop         = seq_stop[UNIT_DMA];
+  assign cp_gemm_op_valid    = seq_op_valid[UNIT_GEMM];
+  assign cp_gemm_op          = seq_op[UNIT_GEMM];
+  assign cp_gemm_stop        = seq_stop[UNIT_GEMM];
+  assign cp_vec_op_valid     = seq_op_valid[UNIT_VEC];
+  assign cp_vec_op           = seq_op[UNIT_VEC];
+  assign cp_vec_stop         = seq_stop[UNIT_VEC];
+  assign cp_opt_op_valid     = seq_op_valid[UNIT_OPT];
+  assign cp_opt_op           = seq_op[UNIT_OPT];
+  assign cp_opt_stop         = seq_stop[UNIT_OPT];
 
   // VERSION TABLE AND TRAINING EVENTS
-  assign cp_tt_pin = job_start[CLS_INFER];
-  assign cp_tt_commit = job_commit[CLS_TRAIN];
-  assign cp_tt_discard = job_discard[CLS_TRAIN];
+  assign cp_tt_pin           = job_start[CLS_INFER];
+  assign cp_tt_commit        = job_commit[CLS_TRAIN];
+  assign cp_tt_discard       = job_discard[CLS_TRAIN];
   assign cp_unit_train_start = job_start[CLS_TRAIN];
 
   // STATUS
@@ -530,36 +529,29 @@ module snr_cp
   // The inference error is reported when both classes fail in one cycle.
   always_comb begin
     job_reg_err_valid = job_err_valid != '0;
-    job_reg_err_cls   = job_err_valid[CLS_INFER] ? CLS_INFER : CLS_TRAIN;
-    job_reg_err_code  = job_err_valid[CLS_INFER] ? job_err_code[CLS_INFER] : job_err_code[CLS_TRAIN];
+    job_reg_err_cls = job_err_valid[CLS_INFER] ? CLS_INFER : CLS_TRAIN;
+    job_reg_err_code = job_err_valid[CLS_INFER] ? job_err_code[CLS_INFER] : job_err_code[CLS_TRAIN];
     job_reg_err_index = job_err_valid[CLS_INFER] ? job_err_index[CLS_INFER] :
         job_err_index[CLS_TRAIN];
   end
 
   // STATISTICS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      train_preempted_q <= 1'b0;
-    end else begin
-      train_preempted_q <= train_preempted;
-    end
-  end
-
+  // A preemption is an inference job starting while a training job is active.
   snr_cp_stats u_stats (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .reg_stats_clear   (reg_stats_clear),
-      .dma_cp_busy       (dma_cp_busy),
-      .gemm_cp_busy      (gemm_cp_busy),
-      .vec_cp_busy       (vec_cp_busy),
-      .opt_cp_busy       (opt_cp_busy),
-      .arr_cp_mac_active (arr_cp_mac_active),
-      .gemm_cp_tile_done (gemm_cp_tile_done),
-      .dma_cp_beat       (dma_cp_beat),
-      .job_preempt       (train_preempted && !train_preempted_q),
-      .job_commit        (cp_tt_commit),
-      .job_uncommitted   (job_uncommitted[CLS_TRAIN]),
-      .stats_reg_value   (stats_reg_value)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_stats_clear  (reg_stats_clear),
+      .dma_cp_busy      (dma_cp_busy),
+      .gemm_cp_busy     (gemm_cp_busy),
+      .vec_cp_busy      (vec_cp_busy),
+      .opt_cp_busy      (opt_cp_busy),
+      .arr_cp_mac_active(arr_cp_mac_active),
+      .gemm_cp_tile_done(gemm_cp_tile_done),
+      .dma_cp_beat      (dma_cp_beat),
+      .job_preempt      (job_start[CLS_INFER] && job_active[CLS_TRAIN]),
+      .job_commit       (cp_tt_commit),
+      .job_uncommitted  (job_uncommitted[CLS_TRAIN]),
+      .stats_reg_value  (stats_reg_value)
   );
 
   // Protection bits are not used, and several job outputs exist for the

@@ -2,20 +2,20 @@
 module snr_cp_ctl
   import snr_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // JOB REQUESTS
-    input  logic          [1:0] job_ctl_valid,
-    input  dma_ctl_req_t        job_ctl_req          [2],
-    output logic          [1:0] ctl_job_grant,
-    output logic          [1:0] ctl_job_rsp_valid,
+    input  logic         [1:0] job_ctl_valid,
+    input  dma_ctl_req_t       job_ctl_req      [2],
+    output logic         [1:0] ctl_job_grant,
+    output logic         [1:0] ctl_job_rsp_valid,
 
     // DMA CONTROL PORT
-    output logic                cp_dma_ctl_valid,
-    input  logic                dma_cp_ctl_ready,
-    output dma_ctl_req_t        cp_dma_ctl,
-    input  logic                dma_cp_ctl_rsp_valid
+    output logic         cp_dma_ctl_valid,
+    input  logic         dma_cp_ctl_ready,
+    output dma_ctl_req_t cp_dma_ctl,
+    input  logic         dma_cp_ctl_rsp_valid
 );
 
   logic         valid_q;

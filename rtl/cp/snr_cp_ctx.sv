@@ -7,75 +7,75 @@ module snr_cp_ctx
     parameter int unsigned DEPTH = OP_FIFO_DEPTH,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // JOB
-    input  logic                              job_desc_load,
-    input  dma_ctl_rsp_t                      dma_cp_ctl_rsp,
-    input  logic         [              31:0] job_prog_line,
-    input  logic                              job_run,
-    input  logic                              job_issue_en,
-    input  spad_line_t                        win_base,
-    input  spad_line_t                        win_limit,
-    output logic                              ctx_idle,
+    input  logic                job_desc_load,
+    input  dma_ctl_rsp_t        dma_cp_ctl_rsp,
+    input  logic         [31:0] job_prog_line,
+    input  logic                job_run,
+    input  logic                job_issue_en,
+    input  spad_line_t          win_base,
+    input  spad_line_t          win_limit,
+    output logic                ctx_idle,
 
     // OP FETCH
-    output logic                              ctx_fetch_valid,
-    output spad_line_t                        ctx_fetch_line,
-    output logic         [    OP_INDEX_W-1:0] ctx_fetch_index,
-    output logic                              ctx_fetch_epoch,
-    input  logic                              fetch_ctx_grant,
-    input  logic                              fetch_ctx_rsp_valid,
-    input  logic         [     LINE_BITS-1:0] fetch_ctx_rsp_data,
-    input  logic         [    OP_INDEX_W-1:0] fetch_ctx_rsp_index,
-    input  logic                              fetch_ctx_rsp_epoch,
+    output logic                        ctx_fetch_valid,
+    output spad_line_t                  ctx_fetch_line,
+    output logic       [OP_INDEX_W-1:0] ctx_fetch_index,
+    output logic                        ctx_fetch_epoch,
+    input  logic                        fetch_ctx_grant,
+    input  logic                        fetch_ctx_rsp_valid,
+    input  logic       [ LINE_BITS-1:0] fetch_ctx_rsp_data,
+    input  logic       [OP_INDEX_W-1:0] fetch_ctx_rsp_index,
+    input  logic                        fetch_ctx_rsp_epoch,
 
     // HEAD OF THE OP FIFO
-    output logic                              ctx_head_valid,
-    output op_entry_t                         ctx_head,
-    input  logic                              seq_head_pop,
-    input  logic                              job_head_pop,
-    output logic         [NUM_ARGS-1:0][31:0] ctx_args,
+    output logic                           ctx_head_valid,
+    output op_entry_t                      ctx_head,
+    input  logic                           seq_head_pop,
+    input  logic                           job_head_pop,
+    output logic      [NUM_ARGS-1:0][31:0] ctx_args,
 
     // OBSERVATION
-    output logic         [       COUNT_W-1:0] ctx_fifo_count,
-    output logic         [       COUNT_W-1:0] ctx_inflight,
-    output logic                              ctx_fifo_push,
-    output logic                              ctx_fifo_ready
+    output logic [COUNT_W-1:0] ctx_fifo_count,
+    output logic [COUNT_W-1:0] ctx_inflight,
+    output logic               ctx_fifo_push,
+    output logic               ctx_fifo_ready
 );
 
   localparam int unsigned LOOPS = 2;
 
   // FETCH STATE
-  logic       [OP_INDEX_W-1:0]               pc_q;  // next op to fetch
-  logic       [          31:0]               fetch_line_q;  // prog_line + pc_q
-  logic                                      hold_q;  // stopped at a LOOP, END, COMMIT or error
-  logic                                      epoch_q;
-  logic                                      win_err_q;
-  logic       [ COUNT_W-1:0]                 inflight_q;
-  logic                                      fetch_want;
-  logic                                      fetch_in_win;
-  logic                                      rsp_keep;
+  logic      [OP_INDEX_W-1:0]       pc_q;  // next op to fetch
+  logic      [          31:0]       fetch_line_q;  // prog_line + pc_q
+  logic                             hold_q;  // stopped at a LOOP, END, COMMIT or error
+  logic                             epoch_q;
+  logic                             win_err_q;
+  logic      [   COUNT_W-1:0]       inflight_q;
+  logic                             fetch_want;
+  logic                             fetch_in_win;
+  logic                             rsp_keep;
 
   // ARGUMENTS AND LOOPS
-  logic       [  NUM_ARGS-1:0][31:0]         args_q;
-  logic       [     LOOPS-1:0]               loop_busy_q;
-  logic       [     LOOPS-1:0][15:0]         loop_count_q;
+  logic      [  NUM_ARGS-1:0][31:0] args_q;
+  logic      [     LOOPS-1:0]       loop_busy_q;
+  logic      [     LOOPS-1:0][15:0] loop_count_q;
 
   // FIFO
-  op_entry_t                                 rsp_entry;
-  op_entry_t                                 fifo_head;
-  logic                                      fifo_valid;
-  logic                                      fifo_pop;
-  logic       [   COUNT_W-1:0]               fifo_count;
-  logic                                      win_err_head;
-  logic                                      loop_pop;
-  desc_t                                     desc;
-  op_loop_t                                  head_loop;
-  logic                                      loop_level;
-  logic       [          15:0]               loop_value;
-  logic                                      loop_jump;
+  op_entry_t                        rsp_entry;
+  op_entry_t                        fifo_head;
+  logic                             fifo_valid;
+  logic                             fifo_pop;
+  logic      [   COUNT_W-1:0]       fifo_count;
+  logic                             win_err_head;
+  logic                             loop_pop;
+  desc_t                            desc;
+  op_loop_t                         head_loop;
+  logic                             loop_level;
+  logic      [          15:0]       loop_value;
+  logic                             loop_jump;
 
   assign desc = desc_t'(dma_cp_ctl_rsp.data);
 
@@ -97,7 +97,7 @@ module snr_cp_ctx
     rsp_entry.unit  = UNIT_DMA;
     rsp_entry.err   = ERR_NONE;
     case (rsp_line.hdr.opcode)
-      OPC_END: rsp_entry.kind = KIND_END;
+      OPC_END:  rsp_entry.kind = KIND_END;
       OPC_COMMIT: begin
         rsp_entry.kind = (CLS == CLS_INFER) ? KIND_ERROR : KIND_COMMIT;
         rsp_entry.err  = (CLS == CLS_INFER) ? ERR_CLASS : ERR_NONE;
@@ -151,11 +151,11 @@ module snr_cp_ctx
   assign rsp_keep = fetch_ctx_rsp_valid && job_run && (fetch_ctx_rsp_epoch == epoch_q);
 
   // LOOP
-  assign head_loop  = op_loop_t'(fifo_head.line.body);
+  assign head_loop = op_loop_t'(fifo_head.line.body);
   assign loop_level = fifo_head.line.hdr.subop[LOOP_LEVEL_BIT];
   assign loop_value = loop_busy_q[loop_level] ? loop_count_q[loop_level] : head_loop.count - 1'b1;
-  assign loop_jump  = (loop_value != '0);
-  assign loop_pop   = job_issue_en && fifo_valid && (fifo_head.kind == KIND_LOOP);
+  assign loop_jump = (loop_value != '0);
+  assign loop_pop = job_issue_en && fifo_valid && (fifo_head.kind == KIND_LOOP);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,24 +217,24 @@ module snr_cp_ctx
   assign fifo_pop = !job_run || seq_head_pop || job_head_pop || loop_pop;
 
   snr_fifo #(
-      .DEPTH (DEPTH),
-      .T     (op_entry_t)
+      .DEPTH(DEPTH),
+      .T    (op_entry_t)
   ) u_op_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (rsp_keep),
-      .in_ready  (ctx_fifo_ready),
-      .in_data   (rsp_entry),
-      .out_valid (fifo_valid),
-      .out_ready (fifo_pop),
-      .out_data  (fifo_head),
-      .count     (fifo_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rsp_keep),
+      .in_ready (ctx_fifo_ready),
+      .in_data  (rsp_entry),
+      .out_valid(fifo_valid),
+      .out_ready(fifo_pop),
+      .out_data (fifo_head),
+      .count    (fifo_count)
   );
 
   // HEAD
   // A fetch outside the window becomes an error entry once every earlier op
   // has left the FIFO.
-  assign win_err_head = win_err_q && !fifo_valid && (inflight_q == '0);
+  assign win_err_head   = win_err_q && !fifo_valid && (inflight_q == '0);
   assign ctx_head_valid = job_run && (fifo_valid || win_err_head);
 
   always_comb begin

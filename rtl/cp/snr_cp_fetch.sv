@@ -5,31 +5,31 @@ module snr_cp_fetch
 #(
     parameter int unsigned TAGS = 2 * OP_FIFO_DEPTH
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // CONTEXT REQUESTS
     input  logic       [           1:0] ctx_fetch_valid,
-    input  spad_line_t                  ctx_fetch_line       [2],
-    input  logic       [OP_INDEX_W-1:0] ctx_fetch_index      [2],
+    input  spad_line_t                  ctx_fetch_line [2],
+    input  logic       [OP_INDEX_W-1:0] ctx_fetch_index[2],
     input  logic       [           1:0] ctx_fetch_epoch,
     output logic       [           1:0] fetch_ctx_grant,
 
     // RESPONSES, ROUTED BY TAG
-    output logic       [           1:0] fetch_ctx_rsp_valid,
-    output logic       [ LINE_BITS-1:0] fetch_ctx_rsp_data,
-    output logic       [OP_INDEX_W-1:0] fetch_ctx_rsp_index,
-    output logic                        fetch_ctx_rsp_epoch,
+    output logic [           1:0] fetch_ctx_rsp_valid,
+    output logic [ LINE_BITS-1:0] fetch_ctx_rsp_data,
+    output logic [OP_INDEX_W-1:0] fetch_ctx_rsp_index,
+    output logic                  fetch_ctx_rsp_epoch,
 
     // SCRATCHPAD PORT
-    output logic                        cp_spad_req_valid,
-    input  logic                        spad_cp_req_ready,
-    output spad_req_t                   cp_spad_req,
-    input  logic                        spad_cp_rsp_valid,
-    input  logic       [ LINE_BITS-1:0] spad_cp_rsp_data,
+    output logic                      cp_spad_req_valid,
+    input  logic                      spad_cp_req_ready,
+    output spad_req_t                 cp_spad_req,
+    input  logic                      spad_cp_rsp_valid,
+    input  logic      [LINE_BITS-1:0] spad_cp_rsp_data,
 
     // OBSERVATION
-    output logic                        fetch_tag_ready
+    output logic fetch_tag_ready
 );
 
   typedef struct packed {
@@ -38,16 +38,16 @@ module snr_cp_fetch
     logic [OP_INDEX_W-1:0] index;
   } fetch_tag_t;
 
-  logic       req_valid_q;
-  spad_line_t req_line_q;
-  fetch_tag_t req_tag_q;
-  logic       req_fire;
-  logic       load;
-  job_class_e pick;
-  logic       pick_infer;
-  fetch_tag_t rsp_tag;
-  logic       tag_valid;
-  logic [$clog2(TAGS+1)-1:0] tag_count;
+  logic                            req_valid_q;
+  spad_line_t                      req_line_q;
+  fetch_tag_t                      req_tag_q;
+  logic                            req_fire;
+  logic                            load;
+  job_class_e                      pick;
+  logic                            pick_infer;
+  fetch_tag_t                      rsp_tag;
+  logic                            tag_valid;
+  logic       [$clog2(TAGS+1)-1:0] tag_count;
 
   // REQUEST REGISTER
   // Inference lines go first. A request is held until the scratchpad takes it.
@@ -64,8 +64,8 @@ module snr_cp_fetch
     end else begin
       if (load) begin
         req_valid_q <= 1'b1;
-        req_line_q  <= pick_infer ? ctx_fetch_line[CLS_INFER] : ctx_fetch_line[CLS_TRAIN];
-        req_tag_q   <= '{
+        req_line_q <= pick_infer ? ctx_fetch_line[CLS_INFER] : ctx_fetch_line[CLS_TRAIN];
+        req_tag_q <= '{
             cls: pick,
             epoch: ctx_fetch_epoch[pick],
             index: pick_infer ? ctx_fetch_index[CLS_INFER] : ctx_fetch_index[CLS_TRAIN]
@@ -87,18 +87,18 @@ module snr_cp_fetch
   // Read data returns in order, so a FIFO of tags matches each line to its
   // context whatever the scratchpad latency.
   snr_fifo #(
-      .DEPTH (TAGS),
-      .T     (fetch_tag_t)
+      .DEPTH(TAGS),
+      .T    (fetch_tag_t)
   ) u_tag_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (req_fire),
-      .in_ready  (fetch_tag_ready),
-      .in_data   (req_tag_q),
-      .out_valid (tag_valid),
-      .out_ready (spad_cp_rsp_valid),
-      .out_data  (rsp_tag),
-      .count     (tag_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (req_fire),
+      .in_ready (fetch_tag_ready),
+      .in_data  (req_tag_q),
+      .out_valid(tag_valid),
+      .out_ready(spad_cp_rsp_valid),
+      .out_data (rsp_tag),
+      .count    (tag_count)
   );
 
   for (genvar c = 0; c < 2; c++) begin : g_rsp

@@ -11,8 +11,7 @@ package snr_cp_pkg;
   localparam int unsigned SB_CNT_W = 2;  // scoreboard counters, one op per unit in flight
   localparam int unsigned OP_FIFO_DEPTH = 4;
   localparam int unsigned NUM_STATS = 11;
-  localparam int unsigned NUM_PAIRS = NUM_STATS + 2;  // statistics, loss and norm
-  localparam int unsigned PAIR_W = $clog2(NUM_PAIRS);
+  localparam int unsigned STAT_W = $clog2(NUM_STATS);
 
   // OP FIFO ENTRY
   typedef enum logic [2:0] {
@@ -28,7 +27,7 @@ package snr_cp_pkg;
     logic [OP_INDEX_W-1:0] index;
     op_kind_e              kind;
     unit_e                 unit;
-    err_e                  err;   // with KIND_ERROR
+    err_e                  err;    // with KIND_ERROR
   } op_entry_t;
 
   // JOB STATES

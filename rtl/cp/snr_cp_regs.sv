@@ -7,155 +7,153 @@ module snr_cp_regs
     parameter int unsigned SPAD_BYTES = 256 * 1024,
     parameter int unsigned VEC_LANES = 4
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // AXI4-LITE SUBORDINATE
-    input  logic                                  s_axil_awvalid,
-    output logic                                  s_axil_awready,
-    input  logic            [      AXIL_AW-1:0]   s_axil_awaddr,
-    input  logic                                  s_axil_wvalid,
-    output logic                                  s_axil_wready,
-    input  logic            [      AXIL_DW-1:0]   s_axil_wdata,
-    input  logic            [    AXIL_DW/8-1:0]   s_axil_wstrb,
-    output logic                                  s_axil_bvalid,
-    input  logic                                  s_axil_bready,
-    output logic            [              1:0]   s_axil_bresp,
-    input  logic                                  s_axil_arvalid,
-    output logic                                  s_axil_arready,
-    input  logic            [      AXIL_AW-1:0]   s_axil_araddr,
-    output logic                                  s_axil_rvalid,
-    input  logic                                  s_axil_rready,
-    output logic            [      AXIL_DW-1:0]   s_axil_rdata,
-    output logic            [              1:0]   s_axil_rresp,
-    output logic                                  irq,
+    input  logic                 s_axil_awvalid,
+    output logic                 s_axil_awready,
+    input  logic [  AXIL_AW-1:0] s_axil_awaddr,
+    input  logic                 s_axil_wvalid,
+    output logic                 s_axil_wready,
+    input  logic [  AXIL_DW-1:0] s_axil_wdata,
+    input  logic [AXIL_DW/8-1:0] s_axil_wstrb,
+    output logic                 s_axil_bvalid,
+    input  logic                 s_axil_bready,
+    output logic [          1:0] s_axil_bresp,
+    input  logic                 s_axil_arvalid,
+    output logic                 s_axil_arready,
+    input  logic [  AXIL_AW-1:0] s_axil_araddr,
+    output logic                 s_axil_rvalid,
+    input  logic                 s_axil_rready,
+    output logic [  AXIL_DW-1:0] s_axil_rdata,
+    output logic [          1:0] s_axil_rresp,
+    output logic                 irq,
 
     // RING REGISTER WRITES AND VALUES
-    output logic            [              3:0]   reg_ring_we       [2],
-    output logic            [      AXIL_DW-1:0]   reg_wdata,
-    output logic            [    AXIL_DW/8-1:0]   reg_wstrb,
-    input  logic            [       AXI_AW-1:0]   ring_reg_base     [2],
-    input  logic            [              3:0]   ring_reg_size     [2],
-    input  logic            [   RING_PTR_W-1:0]   ring_reg_head     [2],
-    input  logic            [   RING_PTR_W-1:0]   ring_reg_tail     [2],
+    output logic [           3:0] reg_ring_we  [2],
+    output logic [   AXIL_DW-1:0] reg_wdata,
+    output logic [ AXIL_DW/8-1:0] reg_wstrb,
+    input  logic [    AXI_AW-1:0] ring_reg_base[2],
+    input  logic [           3:0] ring_reg_size[2],
+    input  logic [RING_PTR_W-1:0] ring_reg_head[2],
+    input  logic [RING_PTR_W-1:0] ring_reg_tail[2],
 
     // JOB CONTROL
-    output logic                                  reg_abort_req,
-    input  logic            [      STATE_W-1:0]   job_reg_state,
-    input  logic            [        IRQ_W-1:0]   job_reg_irq_set,
-    input  logic                                  job_reg_err_valid,
-    input  job_class_e                            job_reg_err_cls,
-    input  err_e                                  job_reg_err_code,
-    input  logic            [   OP_INDEX_W-1:0]   job_reg_err_index,
-    input  logic                                  job_reg_any_busy,
-    output logic                                  reg_tt_busy,
+    output logic                        reg_abort_req,
+    input  logic       [   STATE_W-1:0] job_reg_state,
+    input  logic       [     IRQ_W-1:0] job_reg_irq_set,
+    input  logic                        job_reg_err_valid,
+    input  job_class_e                  job_reg_err_cls,
+    input  err_e                        job_reg_err_code,
+    input  logic       [OP_INDEX_W-1:0] job_reg_err_index,
+    input  logic                        job_reg_any_busy,
+    output logic                        reg_tt_busy,
 
     // CONFIGURATION
-    input  logic                                  job_reg_train_copy,
-    input  logic                                  job_reg_infer_copy,
-    output logic            [             31:0]   reg_act_lr,
-    output logic            [             31:0]   reg_act_mu,
-    output logic            [             31:0]   reg_act_scale,
-    output spad_line_t                            reg_win_base      [2],
-    output spad_line_t                            reg_win_limit     [2],
+    input  logic              job_reg_train_copy,
+    input  logic              job_reg_infer_copy,
+    output logic       [31:0] reg_act_lr,
+    output logic       [31:0] reg_act_mu,
+    output logic       [31:0] reg_act_scale,
+    output spad_line_t        reg_win_base      [2],
+    output spad_line_t        reg_win_limit     [2],
 
     // TENSOR TABLE
-    output logic                                  cp_tt_prog_valid,
-    output tt_prog_t                              cp_tt_prog,
-    input  logic                                  tt_cp_prog_done,
-    input  tt_prog_status_e                       tt_cp_prog_status,
-    input  logic            [   TT_ENTRIES-1:0]   tt_cp_committed,
-    input  logic            [   TT_ENTRIES-1:0]   tt_cp_dirty,
+    output logic                             cp_tt_prog_valid,
+    output tt_prog_t                         cp_tt_prog,
+    input  logic                             tt_cp_prog_done,
+    input  tt_prog_status_e                  tt_cp_prog_status,
+    input  logic            [TT_ENTRIES-1:0] tt_cp_committed,
+    input  logic            [TT_ENTRIES-1:0] tt_cp_dirty,
 
     // TRAINING STATE
-    input  logic            [             63:0]   vec_cp_loss,
-    input  logic            [             63:0]   opt_cp_norm,
-    input  logic            [ STEP_FLAGS_W-1:0]   job_reg_step_flags,
-    input  logic            [             23:0]   vec_cp_table_status,
+    input logic [            63:0] vec_cp_loss,
+    input logic [            63:0] opt_cp_norm,
+    input logic [STEP_FLAGS_W-1:0] job_reg_step_flags,
+    input logic [            23:0] vec_cp_table_status,
 
     // STATISTICS
-    input  logic            [             63:0]   stats_reg_value   [NUM_STATS],
-    output logic                                  reg_stats_clear
+    input  logic [63:0] stats_reg_value[NUM_STATS],
+    output logic        reg_stats_clear
 );
 
   localparam int unsigned SPAD_LINES_LOG2 = $clog2(SPAD_BYTES / LINE_BYTES);
   localparam logic [31:0] SPAD_LINES = SPAD_BYTES / LINE_BYTES;
-
-  function automatic spad_line_t clamp_line(input logic [31:0] value);
-    return (value > SPAD_LINES) ? spad_line_t'(SPAD_LINES) : spad_line_t'(value);
-  endfunction
   localparam logic [AXIL_DW-1:0] BUILD_VALUE = {
     8'd0, 8'(SPAD_LINES_LOG2), 8'(VEC_LANES), 8'(ARRAY)
   };
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
+  function automatic spad_line_t clamp_line(input logic [31:0] value);
+    return (value > SPAD_LINES) ? spad_line_t'(SPAD_LINES) : spad_line_t'(value);
+  endfunction
+
   // AXI4-LITE CHANNEL STATE
-  logic                 live_q;
-  logic                 aw_full_q;
-  logic                 w_full_q;
-  logic                 ar_full_q;
-  logic [  AXIL_AW-1:0] aw_addr_q;
-  logic [  AXIL_AW-1:0] ar_addr_q;
-  logic [  AXIL_DW-1:0] w_data_q;
-  logic [AXIL_DW/8-1:0] w_strb_q;
-  logic                 bvalid_q;
-  logic [          1:0] bresp_q;
-  logic                 rvalid_q;
-  logic [          1:0] rresp_q;
-  logic [  AXIL_DW-1:0] rdata_q;
-  logic                 wr_fire;
-  logic                 rd_fire;
-  logic [  AXIL_AW-1:0] wr_addr;
-  logic [  AXIL_AW-1:0] rd_addr;
-  logic                 wr_listed;
-  logic                 rd_listed;
+  logic                                    live_q;
+  logic                                    aw_full_q;
+  logic                                    w_full_q;
+  logic                                    ar_full_q;
+  logic            [    AXIL_AW-1:0]       aw_addr_q;
+  logic            [    AXIL_AW-1:0]       ar_addr_q;
+  logic            [    AXIL_DW-1:0]       w_data_q;
+  logic            [  AXIL_DW/8-1:0]       w_strb_q;
+  logic                                    bvalid_q;
+  logic            [            1:0]       bresp_q;
+  logic                                    rvalid_q;
+  logic            [            1:0]       rresp_q;
+  logic            [    AXIL_DW-1:0]       rdata_q;
+  logic                                    wr_fire;
+  logic                                    rd_fire;
+  logic            [    AXIL_AW-1:0]       wr_addr;
+  logic            [    AXIL_AW-1:0]       rd_addr;
+  logic                                    wr_listed;
+  logic                                    rd_listed;
 
   // REGISTERS
-  logic [IRQ_W-1:0] irq_status_q;
-  logic [IRQ_W-1:0] irq_enable_q;
-  logic [AXIL_DW-1:0] err_info_q;
-  logic [31:0] cfg_lr_q;
-  logic [31:0] cfg_mu_q;
-  logic [31:0] cfg_scale_q;
-  logic [31:0] cfg_twin_base_q;
-  logic [31:0] cfg_twin_limit_q;
-  logic [31:0] inf_win_base_q;
-  logic [31:0] inf_win_limit_q;
-  logic [31:0] cfg_lr_d;
-  logic [31:0] cfg_mu_d;
-  logic [31:0] cfg_scale_d;
-  logic [31:0] cfg_twin_base_d;
-  logic [31:0] cfg_twin_limit_d;
-  logic [31:0] inf_win_base_d;
-  logic [31:0] inf_win_limit_d;
-  logic [31:0] act_lr_q;
-  logic [31:0] act_mu_q;
-  logic [31:0] act_scale_q;
-  logic [31:0] act_twin_base_q;
-  logic [31:0] act_twin_limit_q;
-  logic [31:0] act_iwin_base_q;
-  logic [31:0] act_iwin_limit_q;
-  logic [TT_IDX_W-1:0] tt_index_q;
-  logic [AXI_AW-1:0] tt_base0_q;
-  logic [AXI_AW-1:0] tt_base1_q;
-  logic [31:0] tt_size_q;
-  logic tt_pending_q;
-  tt_prog_status_e tt_status_q;
-  logic tt_cmd_write;
-  logic tt_cmd_go;
-  logic tt_cmd_busy;
-  tt_prog_t tt_prog_q;
-  logic tt_prog_valid_q;
+  logic            [      IRQ_W-1:0]       irq_status_q;
+  logic            [      IRQ_W-1:0]       irq_enable_q;
+  logic            [    AXIL_DW-1:0]       err_info_q;
+  logic            [           31:0]       cfg_lr_q;
+  logic            [           31:0]       cfg_mu_q;
+  logic            [           31:0]       cfg_scale_q;
+  logic            [           31:0]       cfg_twin_base_q;
+  logic            [           31:0]       cfg_twin_limit_q;
+  logic            [           31:0]       inf_win_base_q;
+  logic            [           31:0]       inf_win_limit_q;
+  logic            [           31:0]       cfg_lr_d;
+  logic            [           31:0]       cfg_mu_d;
+  logic            [           31:0]       cfg_scale_d;
+  logic            [           31:0]       cfg_twin_base_d;
+  logic            [           31:0]       cfg_twin_limit_d;
+  logic            [           31:0]       inf_win_base_d;
+  logic            [           31:0]       inf_win_limit_d;
+  logic            [           31:0]       act_lr_q;
+  logic            [           31:0]       act_mu_q;
+  logic            [           31:0]       act_scale_q;
+  logic            [           31:0]       act_twin_base_q;
+  logic            [           31:0]       act_twin_limit_q;
+  logic            [           31:0]       act_iwin_base_q;
+  logic            [           31:0]       act_iwin_limit_q;
+  logic            [   TT_IDX_W-1:0]       tt_index_q;
+  logic            [     AXI_AW-1:0]       tt_base0_q;
+  logic            [     AXI_AW-1:0]       tt_base1_q;
+  logic            [           31:0]       tt_size_q;
+  logic                                    tt_pending_q;
+  tt_prog_status_e                         tt_status_q;
+  logic                                    tt_cmd_write;
+  logic                                    tt_cmd_go;
+  logic                                    tt_cmd_busy;
+  tt_prog_t                                tt_prog_q;
+  logic                                    tt_prog_valid_q;
 
   // 64-BIT READ LATCH
-  logic latch_valid_q;
-  logic [PAIR_W-1:0] latch_pair_q;
-  logic [31:0] latch_hi_q;
-  logic [(1<<PAIR_W)-1:0][63:0] pair_value;
-  logic rd_pair_lo;
-  logic rd_pair_hi;
-  logic [PAIR_W-1:0] rd_pair;
+  logic            [(1<<STAT_W)-1:0][63:0] stat_value;
+  logic            [(1<<STAT_W)-1:0][31:0] stat_hi_q;  // HI word captured by the LO read
+  logic                                    rd_stat_lo;
+  logic                                    rd_stat_hi;
+  logic            [     STAT_W-1:0]       rd_stat;
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
                                         input logic [3:0] strb);
@@ -270,14 +268,10 @@ module snr_cp_regs
         REG_CFG_LR: cfg_lr_d = merge(cfg_lr_q, w_data_q, w_strb_q);
         REG_CFG_MU: cfg_mu_d = merge(cfg_mu_q, w_data_q, w_strb_q);
         REG_CFG_GSCALE: cfg_scale_d = merge(cfg_scale_q, w_data_q, w_strb_q);
-        REG_CFG_TWIN_BASE:
-        cfg_twin_base_d = merge(cfg_twin_base_q, w_data_q, w_strb_q);
-        REG_CFG_TWIN_LIMIT:
-        cfg_twin_limit_d = merge(cfg_twin_limit_q, w_data_q, w_strb_q);
-        REG_INF_WIN_BASE:
-        inf_win_base_d = merge(inf_win_base_q, w_data_q, w_strb_q);
-        REG_INF_WIN_LIMIT:
-        inf_win_limit_d = merge(inf_win_limit_q, w_data_q, w_strb_q);
+        REG_CFG_TWIN_BASE: cfg_twin_base_d = merge(cfg_twin_base_q, w_data_q, w_strb_q);
+        REG_CFG_TWIN_LIMIT: cfg_twin_limit_d = merge(cfg_twin_limit_q, w_data_q, w_strb_q);
+        REG_INF_WIN_BASE: inf_win_base_d = merge(inf_win_base_q, w_data_q, w_strb_q);
+        REG_INF_WIN_LIMIT: inf_win_limit_d = merge(inf_win_limit_q, w_data_q, w_strb_q);
         default: ;
       endcase
     end
@@ -362,7 +356,7 @@ module snr_cp_regs
   // The command is refused with busy while any job is active or fetched, and
   // a descriptor fetch waits while a command is pending, so the table is never
   // reprogrammed under a job.
-  assign tt_cmd_write = wr_fire && (wr_addr == REG_TT_CMD) && w_strb_q[0];
+  assign tt_cmd_write = wr_fire && (wr_addr == REG_TT_CMD);
   assign tt_cmd_busy = tt_cmd_write && job_reg_any_busy && !tt_pending_q;
   assign tt_cmd_go = tt_cmd_write && !job_reg_any_busy && !tt_pending_q;
   assign reg_tt_busy = tt_pending_q || tt_cmd_go;
@@ -382,9 +376,11 @@ module snr_cp_regs
         case (wr_addr)
           REG_TT_INDEX: tt_index_q <= TT_IDX_W'(merge(32'(tt_index_q), w_data_q, w_strb_q));
           REG_TT_BASE0_LO: tt_base0_q[31:0] <= merge(tt_base0_q[31:0], w_data_q, w_strb_q);
-          REG_TT_BASE0_HI: tt_base0_q[AXI_AW-1:32] <= w_strb_q[0] ? w_data_q[7:0] : tt_base0_q[AXI_AW-1:32];
+          REG_TT_BASE0_HI:
+          tt_base0_q[AXI_AW-1:32] <= w_strb_q[0] ? w_data_q[7:0] : tt_base0_q[AXI_AW-1:32];
           REG_TT_BASE1_LO: tt_base1_q[31:0] <= merge(tt_base1_q[31:0], w_data_q, w_strb_q);
-          REG_TT_BASE1_HI: tt_base1_q[AXI_AW-1:32] <= w_strb_q[0] ? w_data_q[7:0] : tt_base1_q[AXI_AW-1:32];
+          REG_TT_BASE1_HI:
+          tt_base1_q[AXI_AW-1:32] <= w_strb_q[0] ? w_data_q[7:0] : tt_base1_q[AXI_AW-1:32];
           REG_TT_SIZE: tt_size_q <= merge(tt_size_q, w_data_q, w_strb_q);
           default: ;
         endcase
@@ -392,9 +388,9 @@ module snr_cp_regs
       tt_prog_valid_q <= tt_cmd_go;
       if (tt_cmd_go) begin
         tt_pending_q <= 1'b1;
-        tt_prog_q    <= '{
+        tt_prog_q <= '{
             index: tt_index_q,
-            kind: tt_kind_e'(w_data_q[1:0]),
+            kind: tt_kind_e'(w_data_q[1:0] & {2{w_strb_q[0]}}),
             base0: tt_base0_q,
             base1: tt_base1_q,
             size: tt_size_q
@@ -421,45 +417,30 @@ module snr_cp_regs
   assign s_axil_rresp = rresp_q;
   assign s_axil_rdata = rdata_q;
 
-  // 64-bit pairs: statistics first, then loss and norm.
+  // Each statistics counter keeps the HI word seen by its last LO read, so
+  // a LO then HI pair is consistent. LOSS and NORM read live.
   always_comb begin
-    pair_value = '0;
-    for (int p = 0; p < NUM_STATS; p++) begin
-      pair_value[p] = stats_reg_value[p];
+    stat_value = '0;
+    for (int k = 0; k < NUM_STATS; k++) begin
+      stat_value[k] = stats_reg_value[k];
     end
-    pair_value[NUM_STATS]   = vec_cp_loss;
-    pair_value[NUM_STATS+1] = opt_cp_norm;
   end
 
-  always_comb begin
-    rd_pair_lo = 1'b0;
-    rd_pair_hi = 1'b0;
-    rd_pair    = '0;
-    if ((rd_addr >= REG_STATS) && (rd_addr < REG_STATS + AXIL_AW'(NUM_STATS * 8))) begin
-      rd_pair    = PAIR_W'(rd_addr[6:3]);
-      rd_pair_lo = !rd_addr[2];
-      rd_pair_hi = rd_addr[2];
-    end else if ((rd_addr == REG_LOSS_LO) || (rd_addr == REG_LOSS_HI)) begin
-      rd_pair    = PAIR_W'(NUM_STATS);
-      rd_pair_lo = !rd_addr[2];
-      rd_pair_hi = rd_addr[2];
-    end else if ((rd_addr == REG_NORM_LO) || (rd_addr == REG_NORM_HI)) begin
-      rd_pair    = PAIR_W'(NUM_STATS + 1);
-      rd_pair_lo = !rd_addr[2];
-      rd_pair_hi = rd_addr[2];
-    end
-  end
+  assign rd_stat = STAT_W'(rd_addr[6:3]);
+  assign rd_stat_lo = (rd_addr >= REG_STATS) && (rd_addr < REG_STATS + AXIL_AW'(NUM_STATS * 8)) &&
+      !rd_addr[2];
+  assign rd_stat_hi = (rd_addr >= REG_STATS) && (rd_addr < REG_STATS + AXIL_AW'(NUM_STATS * 8)) &&
+      rd_addr[2];
 
   // READ MUX
   logic [AXIL_DW-1:0] rd_value;
 
   always_comb begin
     rd_value = '0;
-    if (rd_pair_lo) begin
-      rd_value = pair_value[rd_pair][31:0];
-    end else if (rd_pair_hi) begin
-      rd_value = (latch_valid_q && (latch_pair_q == rd_pair)) ? latch_hi_q :
-          pair_value[rd_pair][63:32];
+    if (rd_stat_lo) begin
+      rd_value = stat_value[rd_stat][31:0];
+    end else if (rd_stat_hi) begin
+      rd_value = stat_hi_q[rd_stat];
     end else begin
       case (rd_addr)
         REG_ID: rd_value = ID_VALUE;
@@ -503,6 +484,10 @@ module snr_cp_regs
         REG_TT_COMMITTED_HI: rd_value = tt_cp_committed[63:32];
         REG_TT_DIRTY_LO: rd_value = tt_cp_dirty[31:0];
         REG_TT_DIRTY_HI: rd_value = tt_cp_dirty[63:32];
+        REG_LOSS_LO: rd_value = vec_cp_loss[31:0];
+        REG_LOSS_HI: rd_value = vec_cp_loss[63:32];
+        REG_NORM_LO: rd_value = opt_cp_norm[31:0];
+        REG_NORM_HI: rd_value = opt_cp_norm[63:32];
         REG_STEP_FLAGS: rd_value = 32'(job_reg_step_flags);
         REG_TABLE_STATUS: rd_value = 32'(vec_cp_table_status);
         default: rd_value = '0;
@@ -512,13 +497,11 @@ module snr_cp_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_full_q     <= 1'b0;
-      rvalid_q      <= 1'b0;
-      rresp_q       <= RESP_OKAY;
-      latch_valid_q <= 1'b0;
-      latch_pair_q  <= '0;
-      latch_hi_q    <= '0;
-      rdata_q       <= '0;
+      ar_full_q <= 1'b0;
+      rvalid_q  <= 1'b0;
+      rresp_q   <= RESP_OKAY;
+      stat_hi_q <= '0;
+      rdata_q   <= '0;
     end else begin
       if (s_axil_arvalid && s_axil_arready) begin
         ar_full_q <= 1'b1;
@@ -531,12 +514,10 @@ module snr_cp_regs
       end else if (s_axil_rready) begin
         rvalid_q <= 1'b0;
       end
-      if (rd_fire && rd_pair_lo) begin
-        latch_valid_q <= 1'b1;
-        latch_pair_q  <= rd_pair;
-        latch_hi_q    <= pair_value[rd_pair][63:32];
-      end else if (rd_fire && rd_pair_hi) begin
-        latch_valid_q <= 1'b0;
+      if (reg_stats_clear) begin
+        stat_hi_q <= '0;
+      end else if (rd_fire && rd_stat_lo) begin
+        stat_hi_q[rd_stat] <= stat_value[rd_stat][63:32];
       end
       if (rd_fire) begin
         rdata_q <= rd_listed ? rd_value : '0;

@@ -3,26 +3,26 @@ module snr_cp_ring
   import snr_pkg::*;
   import snr_cp_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // REGISTER WRITES: base lo, base hi, size, tail
-    input  logic [             3:0] reg_ring_we,
-    input  logic [     AXIL_DW-1:0] reg_wdata,
-    input  logic [   AXIL_DW/8-1:0] reg_wstrb,
+    input logic [          3:0] reg_ring_we,
+    input logic [  AXIL_DW-1:0] reg_wdata,
+    input logic [AXIL_DW/8-1:0] reg_wstrb,
 
     // JOB
-    input  logic                    job_busy,
-    input  logic                    job_ring_advance,
+    input logic job_busy,
+    input logic job_ring_advance,
 
     // RING STATE
-    output logic [      AXI_AW-1:0] ring_base,
-    output logic [             3:0] ring_size,
-    output logic [  RING_PTR_W-1:0] ring_head,
-    output logic [  RING_PTR_W-1:0] ring_tail,
-    output logic                    ring_nonempty,
-    output logic [      AXI_AW-1:0] ring_slot_addr,  // descriptor at the head
-    output logic [      AXI_AW-1:0] ring_bytes
+    output logic [    AXI_AW-1:0] ring_base,
+    output logic [           3:0] ring_size,
+    output logic [RING_PTR_W-1:0] ring_head,
+    output logic [RING_PTR_W-1:0] ring_tail,
+    output logic                  ring_nonempty,
+    output logic [    AXI_AW-1:0] ring_slot_addr,  // descriptor at the head
+    output logic [    AXI_AW-1:0] ring_bytes
 );
 
   localparam int unsigned BASE_W = AXI_AW - LINE_OFFSET_W;
@@ -45,17 +45,17 @@ module snr_cp_ring
   logic [           3:0] size_new;
 
   // POINTER ARITHMETIC
-  assign slots     = RING_PTR_W'(1) << size_q;
+  assign slots = RING_PTR_W'(1) << size_q;
   assign slot_mask = slots - 1'b1;
-  assign ptr_mask  = (slots << 1) - 1'b1;
-  assign head_d    = job_ring_advance ? ((head_q + 1'b1) & ptr_mask) : head_q;
+  assign ptr_mask = (slots << 1) - 1'b1;
+  assign head_d = job_ring_advance ? ((head_q + 1'b1) & ptr_mask) : head_q;
 
   // A doorbell that would overfill the ring is dropped. The count uses the
   // head after this cycle's advance.
   assign tail_new  = RING_PTR_W'({reg_wstrb[1] ? reg_wdata[15:8] : 8'(tail_q >> 8),
                                   reg_wstrb[0] ? reg_wdata[7:0] : tail_q[7:0]}) & ptr_mask;
   assign count_new = (tail_new - head_d) & ptr_mask;
-  assign tail_ok   = (count_new <= slots);
+  assign tail_ok = (count_new <= slots);
 
   // Base and size change only on an empty, idle ring.
   assign config_ok = (head_q == tail_q) && !job_busy;

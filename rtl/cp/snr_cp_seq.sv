@@ -3,73 +3,73 @@ module snr_cp_seq
   import snr_pkg::*;
   import snr_cp_pkg::*;
 (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // PROGRAM HEADS
-    input  logic        [                1:0]             ctx_head_valid,
-    input  op_entry_t                                     ctx_head             [2],
-    input  logic        [       NUM_ARGS-1:0][      31:0] ctx_args             [2],
-    output logic        [                1:0]             seq_head_pop,
+    input  logic      [         1:0]       ctx_head_valid,
+    input  op_entry_t                      ctx_head      [2],
+    input  logic      [NUM_ARGS-1:0][31:0] ctx_args      [2],
+    output logic      [         1:0]       seq_head_pop,
 
     // JOB CONTROL
-    input  logic        [                1:0]             job_issue_en,
-    input  logic        [                1:0]             job_stop,
-    input  logic                                          seq_train_hold,
-    input  spad_line_t                                    win_base             [2],
-    input  spad_line_t                                    win_limit            [2],
-    output logic        [                1:0]             seq_quiet,
-    output logic                                          seq_parked,
-    output logic        [                1:0]             seq_err_valid,
-    output err_e                                          seq_err_code         [2],
-    output logic        [     OP_INDEX_W-1:0]             seq_err_index        [2],
-    output logic                                          seq_step_invalid_set,
+    input  logic       [           1:0] job_issue_en,
+    input  logic       [           1:0] job_stop,
+    input  logic                        seq_train_hold,
+    input  spad_line_t                  win_base            [2],
+    input  spad_line_t                  win_limit           [2],
+    output logic       [           1:0] seq_quiet,
+    output logic                        seq_parked,
+    output logic       [           1:0] seq_err_valid,
+    output err_e                        seq_err_code        [2],
+    output logic       [OP_INDEX_W-1:0] seq_err_index       [2],
+    output logic                        seq_step_invalid_set,
 
     // UNIT OP PORTS
-    output logic        [      NUM_UNITS-1:0]             seq_op_valid,
-    input  logic        [      NUM_UNITS-1:0]             unit_op_ready,
-    output unit_op_t                                      seq_op               [NUM_UNITS],
-    output logic        [      NUM_UNITS-1:0]             seq_stop,
-    input  logic        [      NUM_UNITS-1:0]             unit_rsp_valid,
-    input  unit_rsp_t                                     unit_rsp             [NUM_UNITS],
+    output logic      [NUM_UNITS-1:0] seq_op_valid,
+    input  logic      [NUM_UNITS-1:0] unit_op_ready,
+    output unit_op_t                  seq_op        [NUM_UNITS],
+    output logic      [NUM_UNITS-1:0] seq_stop,
+    input  logic      [NUM_UNITS-1:0] unit_rsp_valid,
+    input  unit_rsp_t                 unit_rsp      [NUM_UNITS],
 
     // OBSERVATION
-    output slot_state_e                                   seq_slot_state       [NUM_UNITS],
-    output job_class_e                                    seq_slot_cls         [NUM_UNITS],
-    output logic        [      NUM_UNITS-1:0]             seq_slot_parked,
-    output logic        [      NUM_UNITS-1:0][SB_CNT_W-1:0] seq_issued         [2],
-    output logic        [      NUM_UNITS-1:0][SB_CNT_W-1:0] seq_completed      [2]
+    output slot_state_e                               seq_slot_state [NUM_UNITS],
+    output job_class_e                                seq_slot_cls   [NUM_UNITS],
+    output logic        [NUM_UNITS-1:0]               seq_slot_parked,
+    output logic        [NUM_UNITS-1:0][SB_CNT_W-1:0] seq_issued     [        2],
+    output logic        [NUM_UNITS-1:0][SB_CNT_W-1:0] seq_completed  [        2]
 );
 
   // ISSUE SELECTION
   // At most one class may issue in a cycle: training is held whenever an
   // inference job is pending or running.
-  job_class_e                                icls;
-  logic                                      icls_infer;
-  logic        [       NUM_ARGS-1:0][31:0]   head_args;
-  logic        [     NUM_UNITS-1:0]          head_sb_idle;
-  spad_line_t                                head_win_base;
-  spad_line_t                                head_win_limit;
-  logic        [     NUM_UNITS-1:0]          slot_idle;
-  op_entry_t                                 head;
-  op_dma_t                                   head_dma;
-  logic        [              31:0]          arg_value;
-  op_line_t                                  applied;
-  unit_op_t                                  new_op;
-  logic        [     NUM_UNITS-1:0]          wait_mask;
-  logic        [     NUM_UNITS-1:0]          sb_idle      [2];
-  logic                                      fire;
-  logic        [                1:0]         stop_cond;
+  job_class_e                                 icls;
+  logic                                       icls_infer;
+  logic        [  NUM_ARGS-1:0][        31:0] head_args;
+  logic        [ NUM_UNITS-1:0]               head_sb_idle;
+  spad_line_t                                 head_win_base;
+  spad_line_t                                 head_win_limit;
+  logic        [ NUM_UNITS-1:0]               slot_idle;
+  op_entry_t                                  head;
+  op_dma_t                                    head_dma;
+  logic        [          31:0]               arg_value;
+  op_line_t                                   applied;
+  unit_op_t                                   new_op;
+  logic        [ NUM_UNITS-1:0]               wait_mask;
+  logic        [ NUM_UNITS-1:0]               sb_idle        [        2];
+  logic                                       fire;
+  logic        [           1:0]               stop_cond;
 
   // PER-UNIT STATE
-  slot_state_e                               slot_q       [NUM_UNITS];
-  job_class_e                                cls_q        [NUM_UNITS];
-  logic        [     NUM_UNITS-1:0]          parked_q;
-  logic        [     NUM_UNITS-1:0]          rsp_error;
-  logic        [     NUM_UNITS-1:0]          rsp_grad_sat;
-  logic        [    OP_INDEX_W-1:0]          index_q      [NUM_UNITS];
-  logic        [     NUM_UNITS-1:0][SB_CNT_W-1:0] issued_q [2];
-  logic        [     NUM_UNITS-1:0][SB_CNT_W-1:0] completed_q [2];
+  slot_state_e                                slot_q         [NUM_UNITS];
+  job_class_e                                 cls_q          [NUM_UNITS];
+  logic        [ NUM_UNITS-1:0]               parked_q;
+  logic        [ NUM_UNITS-1:0]               rsp_error;
+  logic        [ NUM_UNITS-1:0]               rsp_grad_sat;
+  logic        [OP_INDEX_W-1:0]               index_q        [NUM_UNITS];
+  logic        [ NUM_UNITS-1:0][SB_CNT_W-1:0] issued_q       [        2];
+  logic        [ NUM_UNITS-1:0][SB_CNT_W-1:0] completed_q    [        2];
 
   assign icls_infer = job_issue_en[CLS_INFER];
   assign icls = icls_infer ? CLS_INFER : CLS_TRAIN;
@@ -108,13 +108,13 @@ module snr_cp_seq
   end
 
   assign new_op = '{
-      op: applied,
-      cls: icls,
-      start: '0,
-      ctx: '0,
-      win_base: head_win_base,
-      win_limit: head_win_limit
-  };
+          op: applied,
+          cls: icls,
+          start: '0,
+          ctx: '0,
+          win_base: head_win_base,
+          win_limit: head_win_limit
+      };
 
   assign stop_cond[CLS_TRAIN] = seq_train_hold || job_stop[CLS_TRAIN];
   assign stop_cond[CLS_INFER] = job_stop[CLS_INFER];
@@ -123,22 +123,22 @@ module snr_cp_seq
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_slot
     localparam bit HAS_INFER = (u != int'(UNIT_OPT));  // optimizer ops are training-only
 
-    unit_op_t    train_op_q;
-    logic [OP_INDEX_W-1:0] train_index_q;
-    logic [1:0][SB_CNT_W-1:0] issued_u_q;
-    logic [1:0][SB_CNT_W-1:0] completed_u_q;
-    slot_state_e state_q;
-    job_class_e  owner_q;
-    logic        stop_q;
-    logic        park_q;
-    logic        issue;
-    logic        reissue;
-    logic        accept;
-    logic        stopped;
+    unit_op_t                                   train_op_q;
+    logic        [OP_INDEX_W-1:0]               train_index_q;
+    logic        [           1:0][SB_CNT_W-1:0] issued_u_q;
+    logic        [           1:0][SB_CNT_W-1:0] completed_u_q;
+    slot_state_e                                state_q;
+    job_class_e                                 owner_q;
+    logic                                       stop_q;
+    logic                                       park_q;
+    logic                                       issue;
+    logic                                       reissue;
+    logic                                       accept;
+    logic                                       stopped;
 
-    assign issue   = fire && (head.unit == unit_e'(u));
+    assign issue = fire && (head.unit == unit_e'(u));
     assign reissue = job_issue_en[CLS_TRAIN] && park_q && (state_q == SLOT_IDLE);
-    assign accept  = (state_q == SLOT_PEND) && unit_op_ready[u];
+    assign accept = (state_q == SLOT_PEND) && unit_op_ready[u];
     assign stopped = unit_rsp_valid[u] && (unit_rsp[u].status == RSP_STOPPED) &&
         (owner_q == CLS_TRAIN);
 
@@ -205,8 +205,8 @@ module snr_cp_seq
     end
 
     if (HAS_INFER) begin : g_infer
-      unit_op_t              infer_op_q;
-      logic [OP_INDEX_W-1:0] infer_index_q;
+      unit_op_t                  infer_op_q;
+      logic     [OP_INDEX_W-1:0] infer_index_q;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -217,10 +217,10 @@ module snr_cp_seq
           infer_index_q <= head.index;
         end
       end
-      assign seq_op[u] = (owner_q == CLS_INFER) ? infer_op_q : train_op_q;
+      assign seq_op[u]  = (owner_q == CLS_INFER) ? infer_op_q : train_op_q;
       assign index_q[u] = (owner_q == CLS_INFER) ? infer_index_q : train_index_q;
     end else begin : g_train_only
-      assign seq_op[u] = train_op_q;
+      assign seq_op[u]  = train_op_q;
       assign index_q[u] = train_index_q;
     end
 

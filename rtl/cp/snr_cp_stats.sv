@@ -3,28 +3,28 @@ module snr_cp_stats
   import snr_pkg::*;
   import snr_cp_pkg::*;
 (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        reg_stats_clear,
+    input logic clk,
+    input logic rst_n,
+    input logic reg_stats_clear,
 
     // EVENTS
-    input  logic        dma_cp_busy,
-    input  logic        gemm_cp_busy,
-    input  logic        vec_cp_busy,
-    input  logic        opt_cp_busy,
-    input  logic        arr_cp_mac_active,
-    input  logic        gemm_cp_tile_done,
-    input  logic        dma_cp_beat,
-    input  logic        job_preempt,
-    input  logic        job_commit,
-    input  logic        job_uncommitted,
+    input logic dma_cp_busy,
+    input logic gemm_cp_busy,
+    input logic vec_cp_busy,
+    input logic opt_cp_busy,
+    input logic arr_cp_mac_active,
+    input logic gemm_cp_tile_done,
+    input logic dma_cp_beat,
+    input logic job_preempt,
+    input logic job_commit,
+    input logic job_uncommitted,
 
-    output logic [63:0] stats_reg_value [NUM_STATS]
+    output logic [63:0] stats_reg_value[NUM_STATS]
 );
 
   localparam logic [63:0] BEAT_BYTES = 64'(AXI_STRBW);
 
-  logic [63:0] step [NUM_STATS];
+  logic [63:0] step[NUM_STATS];
 
   // Every DMA beat counts as a full 16 bytes, partial beats included.
   assign step[STAT_CYCLES]    = 64'd1;
