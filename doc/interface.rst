@@ -143,7 +143,8 @@ word when the low word is read, so a LO then HI read pair is consistent.
 Each counter has its own latch, and a HI read before any LO read returns 0.
 ``LOSS`` and ``NORM`` are read live. The preemption counter counts inference
 jobs that start while a training job is active. ``STATE`` bit 1 is set while
-a training job and an inference job are both active.
+a training job and an inference job are both active, and bit 2 from the
+arrival of an inference descriptor to the end of its job.
 
 Class numbering is 0 for training and 1 for inference everywhere.
 
@@ -219,10 +220,13 @@ A job ends at ``END``, at ``COMMIT`` (training), at an error, or at an
 abort (training). A job that reaches ``END`` or ``COMMIT`` with one of its
 class's DMA error flags set ends in error with ``ERR_RD_RESP`` or
 ``ERR_WR_RESP`` (read first) and the op index of that ``END`` or ``COMMIT``.
-An error response does not end a job by itself unless it fails the op that
-is running, so an error on a burst of a stopped training op sets only the
-training flag and the training job ends in error when it reaches ``END`` or
-``COMMIT``. When an abort and an error both apply to a training job, the
+A DMA op answers (done, stopped or error) only after every read burst it
+issued has returned and its data has been written, so a read error response
+always fails the op that issued the burst, stopped or not, and ends its job
+in error at that op, also while the job is preempted. A write error response
+that arrives after its store has answered sets only the class flag, and the
+job then ends in error when it reaches ``END`` or ``COMMIT``. When a job
+meets two errors, the first one seen is reported. When an abort and an error both apply to a training job, the
 first one seen decides the outcome (an error and an abort in the same cycle
 count the error first), and an abort outranks a step-invalid discard.
 

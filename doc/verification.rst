@@ -269,6 +269,83 @@ Test plan
      - Seven inference jobs through a two-slot ring while training stays
        preempted; heads with the wrap bit, no tile redone.
      - ring wrap while training is preempted
+   * - ``review_dma_reload``
+     - small
+     - Each class stores a chunk to a scratch entry and reloads it with the
+       DMA wait bit while the write responses are held 3,000 cycles, then
+       adds a second chunk and stores the sum. No reload burst may be sent
+       while a write burst is unanswered, and the sum must match the model.
+     - read behind a held write
+   * - ``review_abort_long_gemm``
+     - small
+     - Abort about 64 cycles into a GEMM of K = 4,096 (one tile). The queued
+       step loads its inputs into the aborted GEMM's output lines and
+       commits. Memory against the model, two tiles written, no
+       working-copy store from the aborted step.
+     - abort while a tile is in flight
+   * - ``review_abort_store``
+     - small
+     - Abort while a shadow store has 16 bursts open and its responses
+       held. No master dirty bit after the abort, the next step flips only
+       the tensor it wrote, and a later step that rewrites the master
+       flips it.
+     - abort between the bursts of a store
+   * - ``review_preempted_read_error``
+     - small
+     - ``SLVERR``, held 1,500 cycles, on a burst of a training load sent
+       just before the inference doorbell. The inference job ends done with
+       clean flags. The step ends with ``ERR_RD_RESP`` and class 0, either
+       at the load without resuming or at ``COMMIT`` after resuming, and
+       nothing is committed.
+     - read error on a preempted load
+   * - ``review_grad_saturation``
+     - small
+     - A weight-gradient GEMM and a vector add, each with GRAD, whose
+       outputs saturate, with a gradient scale of 2^-16 so that the
+       optimizer stays in range. Both steps are discarded with the
+       step-invalid flag, and the same steps without GRAD commit.
+     - saturation in a GRAD op
+   * - ``review_status_before_head``
+     - small
+     - Status writes are answered 2,000 cycles late. For training jobs that
+       commit, fail, abort and end, and inference jobs that end and fail,
+       the status word must be in memory whenever the polled head has
+       passed its slot or ``irq`` is high.
+     - head and interrupt behind a held status write
+   * - ``protocol_commit_waits_write``
+     - small
+     - The last shadow response before ``COMMIT`` is held 3,000 cycles
+       while ``TT_COMMITTED`` is polled. When the bit flips, the shadow
+       must already hold the new data.
+     - flip after the last write response
+   * - ``protocol_infer_at_commit``
+     - small
+     - A step writes two tensors. The inference doorbell rings during the
+       held last shadow response and at 14 offsets around the flip, and
+       the job copies both tensors out. Both copies must be old or both
+       new, the model is run in that order, and ``STATE`` never shows the
+       job active during a commit.
+     - doorbell on both sides of the flip, two tensors
+   * - ``protocol_failed_step_drains``
+     - small
+     - A step fails on a vector op (no table loaded) while one of its shadow
+       bursts is held 3,000 cycles and then answers ``SLVERR``, with the
+       next step queued. The failed step's status is written after that
+       response and carries the write error flag, and the next step
+       commits clean.
+     - late write error of a failed step
+   * - ``protocol_abort_drains_reads``
+     - small
+     - Abort as the first read burst of a step is sent, with read data held
+       3,000 cycles. The status write must follow the last read beat.
+     - abort with reads in flight
+   * - ``protocol_abort_read_error``
+     - small
+     - Abort while a read burst is held, the burst then answers ``SLVERR``,
+       and the next step, queued, loads into the same lines. The aborted
+       status follows the burst and carries the read flag, and the next
+       step commits clean and matches the model.
+     - read error after an abort
    * - ``latency_k4096``
      - perf
      - First inference DMA within 5,000 cycles of its doorbell while a
