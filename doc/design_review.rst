@@ -123,7 +123,7 @@ Second review
        gradients.
      - A store answers done only after its last write response, and a
        program sets the DMA wait bit on a dependent load.
-     - The sequencer Murphi model (variant with a store done at its last burst fails), the top-level harness memory that applies writes only at their B response, and the step program's interleaving check (``make -C dv/step run``).
+     - Top-level test ``review_dma_reload`` (write responses held 3,000 cycles), and the sequencer Murphi model, whose variant with a store done at its last burst fails.
    * - S2
      - high
      - An aborted or failed job could end while a unit of its class was
@@ -132,21 +132,21 @@ Second review
      - On abort or error every unit of the class is stopped and must
        respond, and the class's writes drain, before the dirty bits are
        cleared and the job ends.
-     - Top-level tests ``abort_before_commit`` and ``abort_commit_sweep``, and the Murphi models' early-teardown variants.
+     - Top-level tests ``review_abort_long_gemm`` (abort 64 cycles into a K = 4,096 tile, next step loads into its output lines), ``review_abort_store``, ``protocol_abort_drains_reads`` and ``protocol_failed_step_drains``, and the Murphi models' early-teardown variants.
    * - S3
      - high
      - A read error on a burst of a stopped training DMA op arrived while
        an inference op ran, and was charged to the wrong job or lost.
      - Read bursts carry their class, with a per-class sticky read-error
        flag that fails only that class's job and blocks the commit.
-     - The sequencer Murphi model (variant charging the error to the current op fails). No top-level test injects a read error on a stopped training burst yet.
+     - Top-level tests ``review_preempted_read_error`` and ``protocol_abort_read_error``, and the sequencer Murphi model, whose variant charging the error to the current op fails.
    * - S4
      - medium
      - A gradient saturated in the array or the vector unit before the
        optimizer did not mark the step invalid.
      - Ops carry a GRAD flag, and a saturation in a training op with the
        flag sets the step-invalid flag.
-     - Not yet covered at the top level. The model and the command processor implement the GRAD rule.
+     - Top-level test ``review_grad_saturation`` (a GEMM and a vector op with GRAD that saturate discard the step, the same steps without GRAD commit).
    * - S5
      - high
      - An absolute DMA read let an inference job read a shadow region
@@ -161,4 +161,4 @@ Second review
        slot.
      - The head and the interrupt cause are updated only after the status
        write's response.
-     - The commit and sequencer Murphi models (head moved at status issue fails), and every top-level test reads the status word at the interrupt with write responses delayed at random.
+     - Top-level test ``review_status_before_head`` (status writes answered 2,000 cycles late, six kinds of job end), and the Murphi models, whose variants that move the head at status issue fail.
