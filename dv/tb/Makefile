@@ -24,10 +24,12 @@ param      = $(shell sed -n 's/^-G$(1)=//p' $(FILELIST))
 
 TB_SRCS    := $(filter-out $(TB_DIR)/selftest.cpp,$(wildcard $(TB_DIR)/*.cpp))
 MODEL_SRCS := $(filter-out %_test.cpp %test_%.cpp %main.cpp,$(wildcard $(SNR_ROOT)/dv/model/*.cpp))
-TB_HDRS    := $(wildcard $(TB_DIR)/*.h) $(SNR_ROOT)/sw/snr_npu_regs.h $(wildcard $(SNR_ROOT)/dv/model/*.h)
+STEP_SRCS  := $(addprefix $(SNR_ROOT)/dv/step/,step_case.cpp step_builder.cpp step_program.cpp)
+TB_HDRS    := $(wildcard $(TB_DIR)/*.h) $(SNR_ROOT)/sw/snr_npu_regs.h $(wildcard $(SNR_ROOT)/dv/model/*.h) \
+              $(wildcard $(SNR_ROOT)/dv/step/*.h)
 RTL_SRCS   := $(wildcard $(SNR_ROOT)/rtl/*/*.sv) $(FILELIST) $(CHECKLIST)
 
-CFLAGS := -O2 -std=c++17 -I$(TB_DIR) -I$(SNR_ROOT)/sw -I$(SNR_ROOT)/dv/model \
+CFLAGS := -O2 -std=c++17 -I$(TB_DIR) -I$(SNR_ROOT)/sw -I$(SNR_ROOT)/dv/model -I$(SNR_ROOT)/dv/step \
           -DSNR_TB_ARRAY=$(call param,ARRAY) -DSNR_TB_SPAD_BYTES=$(call param,SPAD_BYTES) \
           -DSNR_TB_VEC_LANES=$(call param,VEC_LANES)
 
@@ -38,11 +40,11 @@ RUN_ARGS = --seed $(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 build: $(BIN)
 
-$(BIN): $(TB_SRCS) $(MODEL_SRCS) $(TB_HDRS) $(RTL_SRCS)
+$(BIN): $(TB_SRCS) $(MODEL_SRCS) $(STEP_SRCS) $(TB_HDRS) $(RTL_SRCS)
 	@mkdir -p $(OUT)
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -Wno-fatal \
 	  --top-module snr_npu_top -F $(FILELIST) -F $(CHECKLIST) $(TOP_EXTRA) \
-	  -Mdir $(OUT)/obj -o snr_tb -CFLAGS "$(CFLAGS)" $(TB_SRCS) $(MODEL_SRCS)
+	  -Mdir $(OUT)/obj -o snr_tb -CFLAGS "$(CFLAGS)" $(TB_SRCS) $(MODEL_SRCS) $(STEP_SRCS)
 
 list: $(BIN)
 	@$(BIN) --list $(BUILD)
