@@ -1,0 +1,59 @@
+# RUN SELECTION
+# SNR_TREE is the copy of the tree the flow reads, SNR_BUILD picks
+# rtl/snr_npu_<build>.f and SNR_TOP the module to implement. A unit run keeps
+# the build's parameters, so snr_gemm of the large build is the 32 x 32 array.
+SNR_BUILD ?= small
+SNR_TOP   ?= snr_npu_top
+
+ifeq ($(SNR_TREE),)
+  $(error SNR_TREE must name the source snapshot to implement)
+endif
+
+# FILE LIST
+SNR_LIST  := $(SNR_TREE)/rtl/snr_npu_$(SNR_BUILD).f
+SNR_LINES := $(file < $(SNR_LIST))
+ifeq ($(strip $(SNR_LINES)),)
+  $(error cannot read $(SNR_LIST))
+endif
+SNR_SOURCES := $(filter-out -G%,$(SNR_LINES))
+SNR_SOURCES += $(if $(filter top/snr_npu_top.sv,$(SNR_SOURCES)),,top/snr_npu_top.sv)
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(SNR_TOP)
+export DESIGN_NICKNAME = snr_$(SNR_BUILD)_$(SNR_TOP)
+
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES      = $(addprefix $(SNR_TREE)/rtl/,$(SNR_SOURCES))
+export VERILOG_DEFINES    = -DSNR_ASAP7 -DSYNTHESIS
+export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(SNR_LINES))))
+export SDC_FILE           = $(SNR_TREE)/syn/constraint.sdc
+
+# SYNTHESIS
+# Hierarchy is kept down to about 5,000 gates so paths carry unit names.
+export SYNTH_ARGS              = -noabc
+export ADDER_MAP_FILE          =
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 5000
+
+# FIFOs, skid buffers and the PE weight registers are flop arrays above the
+# flow's 4,096-bit default. Every single-port RAM goes through snr_ram_sp,
+# which maps those to macros, so a larger inferred memory is flops by intent.
+export SYNTH_MEMORY_MAX_BITS = 65536
+
+# CORNERS
+export CORNER          = WC
+export CORNERS         = WC BC
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.55
+export MACRO_PLACE_HALO  = 2 2
+
+# Skipping the last-gasp repair keeps a unit run inside the hour. A path it
+# would have fixed stays visible in the sign-off check.
+export SKIP_LAST_GASP = 1

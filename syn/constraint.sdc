@@ -1,0 +1,25 @@
+# CLOCK
+# 320 MHz. ASAP7 libraries count time in picoseconds.
+set clock_period 3125
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
+# PORT BUDGETS
+# The logic on the far side of a port takes 30% of the cycle, so a path
+# through a unit from input to output still has 40%. A unit implemented
+# alone therefore sees a path shared with its neighbour a little optimistic,
+# and the top-level synthesis report times those paths whole. The minimum
+# delays stand for the far flop's clock-to-output time at the fast corner.
+set io_max [expr {$clock_period * 0.30}]
+set io_min [expr {$clock_period * 0.02}]
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -max $io_max -clock clk $data_inputs
+set_input_delay -min $io_min -clock clk $data_inputs
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
