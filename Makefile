@@ -38,7 +38,7 @@ SLANG_LINT     := $(SLANG) -Wextra -Werror --quiet
 # module. slang reads the checkers either way.
 top_listed = $(shell grep -q 'snr_npu_top\.sv' rtl/snr_npu_$(1).f && echo yes)
 
-.PHONY: all lint elab test model synth pnr coverage formal mutants train20 clean
+.PHONY: all lint elab test model synth pnr gate coverage formal mutants train20 perf grad clean
 all: lint elab test
 
 # LINT
@@ -92,9 +92,143 @@ model:
 	  echo "make model: dv/murphi does not exist yet" >&2; exit 1; \
 	fi
 
-synth pnr coverage formal mutants train20:
+formal:
 	@echo "make $@: this target is not built yet" >&2
 	@exit 1
+
+# MUTANTS
+# A unit's rows run once its own tests pass, so the command processor is
+# added here when its testbench does. MUTANT_IDS picks single rows.
+MUTANT_UNITS ?= spad dma tvt gemm vec opt cp
+MUTANT_JOBS  ?= 6
+MUTANT_IDS   ?=
+
+mutants: | $(BUILD_DIR)
+	python3 scripts/mutants.py run --build $(ROOT)/$(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) \
+	  --units $(MUTANT_UNITS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+
+# TWENTY TRAINING STEPS
+# The reference case on the large build, compared with the model after every
+# step, with an inference job inside each step. The block's step log must
+# then equal the log of the model's own run line for line. TRAIN_STEPS runs
+# fewer steps.
+TRAIN_STEPS ?= 20
+TRAIN_DIR   := $(BUILD_DIR)/train20
+
+train20: | $(BUILD_DIR)
+	$(MAKE) -C dv/tb build BUILD=large BUILD_DIR=$(ROOT)/$(BUILD_DIR)/tb
+	$(MAKE) -C dv/step train20 BUILD_DIR=$(ROOT)/$(BUILD_DIR)/step
+	@mkdir -p $(TRAIN_DIR)
+	set -o pipefail; SNR_TRAIN_STEPS=$(TRAIN_STEPS) $(BUILD_DIR)/tb/large/obj/snr_tb --test step_train20 --seed 1 \
+	  +verilator+rand+reset+2 +verilator+seed+1 | tee $(TRAIN_DIR)/run.log
+	@sed -n 's/^log //p' $(TRAIN_DIR)/run.log > $(TRAIN_DIR)/train.log
+	@grep -v '^#' $(BUILD_DIR)/step/train20/train.log | head -n $(TRAIN_STEPS) | diff - $(TRAIN_DIR)/train.log \
+	  > $(TRAIN_DIR)/diff.log || { echo "train20: the block's step log differs from the model's own run"; \
+	  head -n 20 $(TRAIN_DIR)/diff.log; exit 1; }
+	@echo "train20: $(TRAIN_STEPS) steps match the model bit for bit"
+
+# COVERAGE
+# Every testbench is built again with coverage in a folder of its own under
+# $(BUILD_DIR)/coverage, so the test builds stay as they are.
+COVERAGE_JOBS ?= 2
+coverage: | $(BUILD_DIR)
+	@scripts/coverage.sh $(BUILD_DIR)/coverage $(COVERAGE_JOBS)
+
+# SYNTHESIS AND LAYOUT
+# A run is named <build> or <build>.<unit> and has its own folder under
+# $(SYN_DIR). It starts from a copy of rtl/ and syn/, because the flow runs
+# far longer than the edits made to the tree meanwhile. Runs go one at a
+# time: a layout takes most of the machine's memory.
+SYN_DIR    := $(BUILD_DIR)/syn
+SYN_CORES  ?= 4
+SYNTH_RUNS ?= small large
+PNR_UNITS  ?= snr_tvt snr_cp snr_dma snr_opt snr_spad snr_vec snr_gemm
+PNR_RUNS   ?= $(addprefix small.,$(PNR_UNITS))
+IVERILOG   ?= iverilog
+VVP        ?= vvp
+
+run_build   = $(word 1,$(subst ., ,$(1)))
+run_top     = $(or $(word 2,$(subst ., ,$(1))),$(TOP))
+run_dir     = $(ROOT)/$(SYN_DIR)/$(2)-$(1)
+run_out     = $(call run_dir,$(1),$(2))/$(3)/asap7/snr_$(call run_build,$(1))_$(call run_top,$(1))/base
+
+flow_home_check = @test -f "$$FLOW_HOME/Makefile" || \
+  { echo "make $@: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts" >&2; exit 1; }
+
+snapshot = rm -rf $(call run_dir,$(1),$(2)) && mkdir -p $(call run_dir,$(1),$(2))/src && \
+  cp -r rtl syn $(call run_dir,$(1),$(2))/src/
+
+# The flow gets none of this make's flags or variables but its own.
+flow = cd $(call run_dir,$(1),$(2)) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
+  make -f "$$FLOW_HOME/Makefile" DESIGN_CONFIG=$(call run_dir,$(1),$(2))/src/syn/config.mk \
+  SNR_TREE=$(call run_dir,$(1),$(2))/src SNR_BUILD=$(call run_build,$(1)) \
+  SNR_TOP=$(call run_top,$(1)) NUM_CORES=$(SYN_CORES)
+
+# Fails unless the summary holds every named line and none says fail.
+summary_check = awk -v need="$(2)" 'BEGIN { n = split(need, k, " "); for (i = 1; i <= n; i++) want[k[i]] = 1 } \
+  { seen[$$1] = 1; if ($$2 == "fail") bad = 1 } \
+  END { for (w in want) if (!(w in seen)) { print "missing " w; bad = 1 }; exit bad }' $(1)
+
+.NOTPARALLEL: synth pnr
+synth: $(addprefix synth-,$(SYNTH_RUNS))
+	@echo "synth: runs met timing at WC: $(SYNTH_RUNS)"
+
+pnr: $(addprefix pnr-,$(PNR_RUNS)) gate
+	@echo "pnr: runs routed and met timing at WC and BC: $(PNR_RUNS)"
+
+synth_netlist = $(call snapshot,$(1),synth) && \
+  $(call flow,$(1),synth) synth > $(call run_dir,$(1),synth)/flow.log 2>&1 || \
+  { tail -n 30 $(call run_dir,$(1),synth)/flow.log; exit 1; }
+
+synth-%:
+	$(flow_home_check)
+	$(call synth_netlist,$*)
+	$(call flow,$*,synth) run RUN_SCRIPT=$(call run_dir,$*,synth)/src/syn/synth_timing.tcl \
+	  > $(call run_dir,$*,synth)/timing.log 2>&1
+	@cat $(call run_out,$*,synth,reports)/snr_synth_summary.txt
+	@cat $(call run_out,$*,synth,reports)/snr_synth_paths.rpt
+	@$(call summary_check,$(call run_out,$*,synth,reports)/snr_synth_summary.txt,\
+	  cells macros area_um2 setup_wns_ps setup_tns_ps setup_failing_endpoints)
+	@awk '$$1 == "setup_wns_ps" && $$2 < 0 { exit 1 }' $(call run_out,$*,synth,reports)/snr_synth_summary.txt || \
+	  { echo "synth-$*: negative setup slack at WC" >&2; exit 1; }
+
+pnr-%:
+	$(flow_home_check)
+	$(call snapshot,$*,pnr)
+	$(call flow,$*,pnr) finish > $(call run_dir,$*,pnr)/flow.log 2>&1 || \
+	  { tail -n 30 $(call run_dir,$*,pnr)/flow.log; exit 1; }
+	$(call flow,$*,pnr) run RUN_SCRIPT=$(call run_dir,$*,pnr)/src/syn/signoff.tcl \
+	  > $(call run_dir,$*,pnr)/signoff.log 2>&1
+	@cat $(call run_out,$*,pnr,reports)/snr_signoff.txt
+	@$(call summary_check,$(call run_out,$*,pnr,reports)/snr_signoff.txt,\
+	  unrouted_nets router_drc setup_wns_WC setup_tns_WC hold_wns_WC hold_tns_WC \
+	  setup_wns_BC setup_tns_BC hold_wns_BC hold_tns_BC cells)
+
+# GATE-LEVEL RESET CHECK
+# The small build's synthesized netlist, started from X in Icarus with the
+# platform's cell models and the project's own model of the RAM macro. The
+# compile alone needs about 14 GB, so it must not run beside a layout.
+GATE_NETLIST = $(call run_out,small,synth,results)/1_2_yosys.v
+GATE_CELLS   = $$(ls "$$FLOW_HOME"/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  "$$FLOW_HOME"/platforms/asap7/verilog/stdcell/empty.v
+
+gate:
+	$(flow_home_check)
+	test -f $(GATE_NETLIST) || { $(call synth_netlist,small); }
+	mkdir -p $(SYN_DIR)/gate
+	$(IVERILOG) -g2012 -gno-specify -o $(SYN_DIR)/gate/snr_gate.vvp -s snr_gate_tb \
+	  dv/gate/snr_gate_tb.v dv/gate/fakeram7_256x256.v $(GATE_NETLIST) $(GATE_CELLS) \
+	  > $(SYN_DIR)/gate/compile.log 2>&1 || { tail -n 30 $(SYN_DIR)/gate/compile.log; exit 1; }
+	$(VVP) -n $(SYN_DIR)/gate/snr_gate.vvp | tee $(SYN_DIR)/gate/run.log
+	@grep -q '^PASS' $(SYN_DIR)/gate/run.log && ! grep -q '^FAIL' $(SYN_DIR)/gate/run.log
+
+# PERFORMANCE AND GRADIENT TARGETS
+# Both run outside CI: the large build takes minutes to compile.
+perf:
+	$(MAKE) -C dv/tb perf BUILD_DIR=$(ROOT)/$(BUILD_DIR)/perf
+
+grad:
+	$(MAKE) -C dv/step grad BUILD_DIR=$(ROOT)/$(BUILD_DIR)/grad
 
 $(BUILD_DIR):
 	mkdir -p $@

@@ -14,3 +14,4 @@ check/snr_gemm_out_chk.sv
 check/snr_gemm_slot_chk.sv
 check/snr_gemm_chk.sv
 check/snr_vec_chk.sv
+check/snr_cover.sv

@@ -1,22 +1,21 @@
 #!/usr/bin/env python3
-"""Draw and run one-line RTL mutants.
-
-draw: picks lines with shuf from a fixed random source, half of them in
-control logic, and appends rows to the mutant table. run: applies each
-enabled row to a copy of the tree and runs the row's test there.
-"""
 import argparse
 import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import tempfile
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+DROPPED = os.path.join(ROOT, "dv", "mutants", "dropped.tsv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "verdict"]
+PASSED = ("killed", "equivalent (eqy)")
+STEP_SECONDS = 1800  # wall clock per build, run or proof; running out is no kill
 
 UNITS = {
     "spad": "rtl/spad",
@@ -85,49 +84,61 @@ def logic_lines(path):
 
 
 def mutate(text):
+    """Apply the first operator that matches code outside strings and comments."""
     code, sep, comment = text.partition("//")
+    parts = re.split(r'("(?:[^"\\]|\\.)*")', code)
     for pattern, replacement in OPERATORS:
-        if re.search(pattern, code):
-            return re.sub(pattern, replacement, code, count=1) + sep + comment
+        for index in range(0, len(parts), 2):
+            if re.search(pattern, parts[index]):
+                parts[index] = re.sub(pattern, replacement, parts[index], count=1)
+                return "".join(parts) + sep + comment
     return None
 
 
-def read_table():
-    if not os.path.exists(TABLE):
+def read_table(path=TABLE):
+    if not os.path.exists(path):
         return []
-    with open(TABLE, encoding="utf-8") as handle:
+    with open(path, encoding="utf-8") as handle:
         rows = [line for line in handle if not line.startswith("#")]
-    return list(csv.DictReader(rows, delimiter="\t"))
+    return [{field: row.get(field) or "" for field in FIELDS}
+            for row in csv.DictReader(rows, delimiter="\t", quoting=csv.QUOTE_NONE)]
 
 
-def write_table(rows):
-    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
-    with open(TABLE, "w", encoding="utf-8", newline="") as handle:
+def write_table(rows, path=TABLE, note=None):
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "w", encoding="utf-8", newline="") as handle:
         handle.write("# Deliberate test bugs: each row is a one-line fault planted in a copy\n")
         handle.write("# of the tree to show that the named test catches it. None is in the RTL.\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        if note:
+            handle.write(f"# {note}\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n",
+                                quoting=csv.QUOTE_NONE, quotechar=None)
         writer.writeheader()
         writer.writerows(rows)
 
 
+def write_dropped(rows):
+    write_table(rows, DROPPED, "These rows left the table. Their ids and lines are not drawn again.")
+
+
 def shuffled(items, seed):
     """Shuffle with shuf, fed a fixed random source so a draw is repeatable."""
-    source = os.path.join(ROOT, "build", "mutants", "random_source")
-    os.makedirs(os.path.dirname(source), exist_ok=True)
-    with open(source, "wb") as handle:
+    with tempfile.NamedTemporaryFile(suffix=".random") as source:
         state = seed
         for _ in range(1 << 16):
             state = (state * 6364136223846793005 + 1442695040888963407) & ((1 << 64) - 1)
-            handle.write((state >> 56).to_bytes(1, "little"))
-    result = subprocess.run(["shuf", "--random-source", source],
-                            input="\n".join(items) + "\n", capture_output=True,
-                            text=True, check=True)
+            source.write((state >> 56).to_bytes(1, "little"))
+        source.flush()
+        result = subprocess.run(["shuf", "--random-source", source.name],
+                                input="\n".join(items) + "\n", capture_output=True,
+                                text=True, check=True)
     return result.stdout.splitlines()
 
 
 def draw(args):
     rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
+    dropped = read_table(DROPPED)
+    taken = {(row["file"], row["line"]) for row in rows + dropped}
     pools = {"control": [], "data": []}
     for unit in args.units:
         folder = os.path.join(ROOT, UNITS[unit])
@@ -140,10 +151,17 @@ def draw(args):
                     continue
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 pools[kind].append(f"{unit}\t{rel}\t{number}")
+
+    # Top up so that half of the table, new rows included, is control logic.
+    total = len(rows) + args.count
+    have = sum(1 for row in rows if row["kind"] == "control")
+    control = min(max(total // 2 - have, 0), args.count)
+    wants = {"control": control, "data": args.count - control}
+
     added = []
-    next_id = max([int(row["id"]) for row in rows] or [0]) + 1
+    next_id = max([int(row["id"]) for row in rows + dropped] or [0]) + 1
     for kind in ("control", "data"):
-        want = args.count // 2 if kind == "control" else args.count - args.count // 2
+        want = wants[kind]
         for entry in shuffled(pools[kind], args.seed + len(kind)):
             if want == 0:
                 break
@@ -155,11 +173,23 @@ def draw(args):
                 continue
             added.append({"id": str(next_id), "unit": unit, "kind": kind, "file": rel,
                           "line": number, "old": old.strip(), "new": new.strip(),
-                          "test": UNIT_TESTS[unit]})
+                          "test": UNIT_TESTS[unit], "verdict": ""})
             next_id += 1
             want -= 1
     write_table(rows + added)
     print(f"mutants: drew {len(added)} rows into {os.path.relpath(TABLE, ROOT)}")
+
+
+def drop(args):
+    rows = read_table()
+    leaving = [row for row in rows if row["id"] in args.ids]
+    if len(leaving) != len(set(args.ids)):
+        sys.exit("mutants: an id to drop is not in the table")
+    for row in leaving:
+        row["verdict"] = args.reason
+    write_table([row for row in rows if row not in leaving])
+    write_dropped(read_table(DROPPED) + leaving)
+    print(f"mutants: {len(leaving)} rows left the table ({args.reason})")
 
 
 def apply_row(row, tree):
@@ -176,62 +206,124 @@ def apply_row(row, tree):
     return True
 
 
+def step(command, log, cwd=None):
+    """Run one step, or return None if it ran out of wall-clock time."""
+    # The top Makefile exports SNR_ROOT and hands its command-line variables
+    # down in MAKEFLAGS. Either would send the unit build back to the RTL.
+    env = {name: value for name, value in os.environ.items()
+           if name not in ("SNR_ROOT", "MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    log.write(f"$ {' '.join(command)}\n")
+    log.flush()
+    with subprocess.Popen(command, cwd=cwd, env=env, stdout=log, stderr=subprocess.STDOUT,
+                          start_new_session=True) as process:
+        try:
+            return process.wait(timeout=STEP_SECONDS)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def unit_test(row, tree, log):
+    test_dir = os.path.join(tree, row["test"])
+    make = ["make", "-C", test_dir, f"SNR_ROOT={tree}", f"BUILD_DIR={tree}/build/test"]
+    built = step(make + ["build"], log)
+    if built is None:
+        return "timed out"
+    if built != 0:
+        return "does not build"
+    ran = step(make + ["run"], log)
+    if ran is None:
+        return "timed out"
+    return "killed" if ran != 0 else "survived"
+
+
+def eqy_proof(row, tree, log):
+    """Gold is the tree as it stands, gate the mutated copy."""
+    os.symlink(ROOT, os.path.join(tree, "gold"))
+    os.symlink(tree, os.path.join(tree, "gate"))
+    proved = step(["eqy", "-f", "-d", "eqy", os.path.join(ROOT, row["test"])], log, cwd=tree)
+    if proved is None:
+        return "timed out"
+    return "equivalent (eqy)" if proved == 0 else "not proved"
+
+
 def run_row(row, files, build):
     tree = os.path.join(build, f"m{row['id']}")
     shutil.rmtree(tree, ignore_errors=True)
     for rel in files:
-        os.makedirs(os.path.dirname(os.path.join(tree, rel)), exist_ok=True)
-        shutil.copy2(os.path.join(ROOT, rel), os.path.join(tree, rel))
+        if os.path.isfile(os.path.join(ROOT, rel)):
+            os.makedirs(os.path.dirname(os.path.join(tree, rel)), exist_ok=True)
+            shutil.copy2(os.path.join(ROOT, rel), os.path.join(tree, rel))
     if not apply_row(row, tree):
         return "line gone"
-    log = os.path.join(build, f"m{row['id']}.log")
-    test_dir = os.path.join(tree, row["test"])
-    with open(log, "w", encoding="utf-8") as handle:
-        built = subprocess.run(["make", "-C", test_dir, "build",
-                                f"BUILD_DIR={tree}/build/test"],
-                               stdout=handle, stderr=subprocess.STDOUT)
-        if built.returncode != 0:
-            return "does not build"
-        ran = subprocess.run(["make", "-C", test_dir, "run",
-                              f"BUILD_DIR={tree}/build/test"],
-                             stdout=handle, stderr=subprocess.STDOUT)
-    shutil.rmtree(tree, ignore_errors=True)
-    return "killed" if ran.returncode != 0 else "SURVIVED"
+    check = eqy_proof if row["test"].endswith(".eqy") else unit_test
+    with open(os.path.join(build, f"m{row['id']}.log"), "w", encoding="utf-8") as log:
+        try:
+            verdict = check(row, tree, log)
+        except OSError as error:
+            log.write(f"{error}\n")
+            verdict = "cannot run"
+    if verdict in PASSED:
+        shutil.rmtree(tree, ignore_errors=True)
+    return verdict
 
 
 def run(args):
     rows = read_table()
-    enabled = set(args.units)
-    selected = [row for row in rows if row["unit"] in enabled]
-    files = subprocess.run(["git", "ls-files"], cwd=ROOT, capture_output=True,
-                           text=True, check=True).stdout.split()
+    unknown = set(args.units) - set(UNITS)
+    if unknown:
+        sys.exit(f"mutants: unknown units: {' '.join(sorted(unknown))}")
+    selected = [row for row in rows if row["unit"] in args.units
+                and (not args.ids or row["id"] in args.ids)]
+    if not selected:
+        sys.exit("mutants: no row selected")
+    files = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"],
+                           cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
+    os.makedirs(args.build, exist_ok=True)
+
+    verdicts = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: run_row(row, files, args.build), selected))
-    results = list(zip(selected, verdicts))
-    killed = sum(1 for _, verdict in results if verdict == "killed")
-    for row, verdict in results:
-        print(f"mutant {row['id']:>3} {row['unit']:<5} {row['file']}:{row['line']}: {verdict}")
-    bad = [r for r, verdict in results if verdict != "killed"]
-    print(f"mutants: {killed} killed of {len(results)} run")
-    return 1 if bad else 0
+        futures = {pool.submit(run_row, row, files, args.build): row for row in selected}
+        for future in as_completed(futures):
+            row = futures[future]
+            verdicts[row["id"]] = future.result()
+            print(f"mutant {row['id']:>3} {row['unit']:<5} {row['file']}:{row['line']}: "
+                  f"{verdicts[row['id']]}", flush=True)
+
+    if args.record:
+        for row in rows:
+            row["verdict"] = verdicts.get(row["id"], row["verdict"])
+        write_table(rows)
+    passed = sum(1 for verdict in verdicts.values() if verdict in PASSED)
+    print(f"mutants: {passed} passed, {len(verdicts) - passed} failed")
+    return 0 if passed == len(verdicts) else 1
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(description="Draw, drop and run the rows of the mutant table.")
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=2026)
     draw_parser.add_argument("--units", nargs="+", default=sorted(UNITS))
+    drop_parser = sub.add_parser("drop")
+    drop_parser.add_argument("ids", nargs="+")
+    drop_parser.add_argument("--reason", required=True, choices=["does not build", "line gone"])
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     run_parser.add_argument("--units", nargs="+", default=sorted(UNITS))
+    run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--record", action="store_true",
+                            help="write each verdict into the table")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
-    os.makedirs(args.build, exist_ok=True)
+    if args.command == "drop":
+        drop(args)
+        return 0
     return run(args)
 
 

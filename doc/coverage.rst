@@ -1,0 +1,145 @@
+Coverage
+========
+
+``make coverage`` builds every testbench again with Verilator's line, branch
+and user coverage, runs it, merges the counts with ``verilator_coverage`` and
+checks them against the sign-off targets: 90% of the lines and 90% of the
+branches of every unit and of the whole RTL, every exclusion with a reason,
+and every cover point of the test plan hit.
+
+Flow
+----
+
+Each bench is built in a folder of its own under ``build/coverage``, so the
+test builds are left alone. The flags reach Verilator through
+``VERILATOR_SIM_FLAGS``, which every bench Makefile takes. On top of the
+project's simulation flags we add ``--coverage-line --coverage-user`` and the
+files of ``dv/coverage``:
+
+* ``snr_coverage_dump.sv`` is bound into the bench's top RTL module (the
+  ``SNR_COVERAGE_BIND`` define). Its final block calls
+  ``snr_coverage_dump.cpp``, which writes the counts of that model to a file
+  of its own. The benches need no change to write coverage, and a bench that
+  runs many tests, in parallel or one model after another, keeps all of them.
+  The top-level bench puts the test name into the file name.
+* ``compile.sh`` is given to Verilator's make as ``OBJCACHE`` and appends the
+  optimization level to every compile. The benches pass ``-O2`` in
+  ``-CFLAGS``, which comes after ``OPT_SLOW``, and at that level the coverage
+  set-up function of the top (about 10,000 calls) takes minutes to compile.
+  The cold half is built at ``-O0`` and the rest at ``-O1``.
+
+The cover module ``rtl/check/snr_cover.sv`` is bound into ``snr_npu_top``
+and reaches the units through hierarchical names. It is read from
+``rtl/snr_npu_check.f`` like the other checkers. While that list does not
+name it, the script hands the top-level bench a copy of the list that does,
+because the module must be read after the packages.
+
+The merged data goes through ``verilator_coverage --write-info`` for the line
+figure, and through the merged ``.dat`` for branches and cover points.
+``dv/coverage/report.py`` prints the tables and the checks.
+
+What is counted
+---------------
+
+* Lines are the lines of statement blocks in ``rtl/``, counted once over all
+  instances and benches (a line is hit if any instance hit it).
+* Branches are Verilator's branch points, both arms of every ``if`` in a
+  clocked block and of every ``?:``. Case items and the arms of
+  combinational blocks are counted as lines. A point is identified by file,
+  line, column and arm, and summed over instances and benches.
+* Checker modules in ``rtl/check/`` and all testbench code are left out of
+  both figures.
+* A unit is a folder of ``rtl/``. ``rtl/top`` holds only wiring and has no
+  line or branch point.
+* Points on an excluded line leave both figures. The exclusion file
+  ``dv/coverage/exclusions.txt`` names each line by its text, and a row that
+  no longer matches exactly one line, or has no reason, fails the check.
+
+We exclude only the ``default`` arms of seven state machines whose case
+statement has an arm for every state the register can take.
+
+Cover points
+------------
+
+Each row of ``dv/coverage/cover_points.txt`` is a case of the test plan or
+of the design review and names the cover statements that show it, or a
+top-level test whose own checks show it and which must pass in the coverage
+run (``test:name``). A row fails if any of them is missing. The cover
+statements of the other checkers in ``rtl/check`` must be hit as well.
+
+Cases that the test plan gives to the ``perf`` group (latency and
+utilization) are shown by cover statements on the situation they measure,
+which the small-build tests reach: a doorbell during a training GEMM, during
+a training store, while the commit holds the inference fetch and after the
+flip, and a run of ``4 * ARRAY`` MAC cycles in each GEMM mode. The latency
+and utilization figures themselves come only from ``make -C dv/tb perf``.
+
+Results
+-------
+
+Two clean runs of ``make coverage`` on the shared 8-core machine, with two
+benches at a time and four compile jobs each, took 4 min 38 s (load average
+7 to 12 from other jobs) and 8 min 1 s (load average 14 to 17). Both ended
+with 62 passed, 0 failed and the figures below.
+
+========  =============  ========  =============  ========
+unit      lines                    branches
+========  =============  ========  =============  ========
+common    41 / 41        100.0%    32 / 32        100.0%
+cp        687 / 689      99.7%     242 / 246      98.4%
+dma       441 / 441      100.0%    186 / 188      98.9%
+gemm      610 / 610      100.0%    201 / 202      99.5%
+opt       382 / 382      100.0%    118 / 118      100.0%
+spad      74 / 74        100.0%    24 / 24        100.0%
+tvt       213 / 213      100.0%    85 / 86        98.8%
+vec       973 / 974      99.9%     328 / 332      98.8%
+total     3421 / 3424    99.9%     1216 / 1228    99.0%
+========  =============  ========  =============  ========
+
+All 44 rows of the cover-point list were hit, and all 71 cover statements in
+``rtl/check``. The points not hit are printed by the target. At this run
+they were:
+
+* ``snr_cp_job``: an abort taken in ``JOB_SETUP``, a job that waits in
+  ``JOB_SETUP`` for its context, and a read error flag at the end of a job
+  that reached END or COMMIT (the ``ERR_RD_RESP`` arm of the end check).
+* ``snr_cp_regs``: writes to ``TT_BASE0_HI`` and ``TT_BASE1_HI`` without
+  byte lane 0.
+* ``snr_dma_op``: the table not ready for a request, and a footprint past
+  40 bits.
+* ``snr_gemm_slot``: a row that needs two lines of credit.
+* ``snr_tvt``: an absolute write request. The DMA refuses absolute stores
+  with ``ERR_BAD_OP`` before they reach the table, so this arm is reached
+  only by the table's own interface.
+* ``snr_vec_norm``: the ``default`` arm of the per-function scalar update,
+  and back-pressure on the rstd store and rstd line.
+* ``snr_vec_walk``: an op whose start row is at or past its row count.
+
+What was run and what was not
+-----------------------------
+
+* The top-level bench runs its ``small`` test group. The ``perf`` group and
+  the large build are not run, because a large-build compile alone takes
+  longer than the CI budget. The two builds differ only in parameters, and
+  the scratchpad bench runs both.
+* The GEMM and vector benches run their small build. The GEMM bench runs its
+  three default seeds.
+* Toggle coverage is not measured.
+* Line counts of combinational blocks include evaluations whose result is
+  not used, for example decodes of unreset operand registers before the
+  first op, so those lines are a weaker measure than the branch points of
+  clocked logic.
+
+Running
+-------
+
+.. code-block:: sh
+
+   make coverage
+   make coverage COVERAGE_JOBS=3 COVERAGE_BUILD_JOBS=4
+
+``COVERAGE_JOBS`` benches run at a time (2 by default) and each compiles
+with ``COVERAGE_BUILD_JOBS`` jobs (4 by default). A bench is rebuilt when its
+flags or the coverage sources change. The output folder holds a log per
+bench, ``merged.dat``, ``merged.info`` (for ``genhtml``), the annotated
+sources in ``annotated/`` and ``report.txt``.

@@ -1,0 +1,373 @@
+Mutation testing
+================
+
+The mutant table (``dv/mutants/mutants.tsv``) lists one-line faults that
+show whether the unit tests catch a wrong line of RTL. These are deliberate
+test bugs. Each one is applied only to a copy of the tree made for its run,
+and none of them is in the RTL.
+
+Drawing rows
+------------
+
+``scripts/mutants.py draw`` collects every line of ``rtl/<unit>`` that one
+of a fixed list of operators can change, and sorts it into control or data
+logic by the names it uses (``if``, ``case``, state, valid, ready, count
+and the like). Declarations, loop headers, reset branches, comments and
+string literals are left out. Each pool is shuffled with ``shuf`` fed from
+a fixed random source, and the first matching operator is applied to each
+line in turn. Rows are only ever added, and a new draw tops the table up so
+that half of it stays in control logic.
+
+We drew 30 rows with seed 2026. Three of them did not build, because
+Verilator ``-Wall`` stops on the width warnings they cause, so they left
+the table (``dv/mutants/dropped.tsv``) and seed 2027 drew three
+rows to replace them. Their ids and lines are never drawn again.
+
+The operators, in the order they are tried:
+
+- ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped
+- binary ``+`` and ``-`` swapped
+- ``>=`` to ``>``, ``<`` to ``<=``, ``>`` to ``>=``
+- ``1'b1`` and ``1'b0`` swapped
+- an ``if`` condition negated
+- a bare ``1`` changed to ``2``
+
+Running rows
+------------
+
+``make mutants`` runs every row of the units in ``MUTANT_UNITS`` and prints
+one line per row and a final count of rows passed and failed. It fails
+unless every row passes.
+
+======================  ==============================  ===================================================
+variable                default                         use
+======================  ==============================  ===================================================
+``MUTANT_UNITS``        ``spad dma tvt gemm vec opt``   units whose rows run
+``MUTANT_JOBS``         ``6``                           rows run at once
+``MUTANT_IDS``          all rows                        single rows, for example ``MUTANT_IDS="7 27"``
+======================  ==============================  ===================================================
+
+A unit's rows join once its own testbench passes. The command processor
+(``cp``) is not in the list yet, so its six rows have not been run.
+
+For each row the script copies the tree under ``build/mutants/m<id>``,
+replaces the line and checks that the old text was still there. The row's
+test is then one of two kinds:
+
+- A unit testbench folder. It is built with ``make build`` and run with
+  ``make run`` in the copy. The row is killed when the run fails, which
+  includes an assertion, a mismatch with the model and the testbench's
+  cycle watchdog.
+- An eqy configuration. eqy compares the tree as it stands (gold) with the
+  mutated copy (gate). The row passes when every partition is proved.
+
+A row that is killed or proved equivalent passes. A row fails when it
+survives its testbench, is not proved, does not build, no longer finds its
+line, or runs past the wall-clock limit of 30 minutes for one step. A
+wall-clock limit is never counted as a kill.
+
+Equivalent rows
+---------------
+
+Rows 7 and 27 survived the vector unit testbench. Both are in
+``snr_vec_mul``, and neither changes the product at any width the design
+instantiates. ``snr_vec_mul`` is instantiated at two width pairs, and
+neither depends on ``ARRAY`` or ``VEC_LANES``, so both builds use the same
+two:
+
+=========  =========  ===============================================
+``A_W``    ``B_W``    instances
+=========  =========  ===============================================
+32         32         ``snr_vec_lane`` multipliers A, B and C,
+                      ``snr_vec_norm`` table lookup
+48         33         ``snr_vec_norm`` wide product
+=========  =========  ===============================================
+
+- Row 7 also adds the entry ``k = WIDTH >> l`` at each level of the adder
+  tree. That entry is never read on the way to ``tree_q[LEVELS][0]``, and
+  the only extra entry at the last level is ``tree_q[LEVELS][1]``, which
+  nothing reads.
+- Row 27 is in the ``g_top_full`` branch of the ``a`` slices, which is
+  elaborated only when ``A_W - 16 * (NA - 1)`` is 17. At ``A_W`` of 32 and
+  48 it is 16, so the branch is never built.
+
+``dv/mutants/eqy/snr_vec_mul.eqy`` proves both with the ``sat`` strategy
+on ``snr_vec_mul_params``, which instantiates the multiplier at both width
+pairs. The tree registers are read with ``--no-implicit-memories`` and split
+by driver, so each entry is a net of its own and dead entries are removed
+before gold and gate are matched. The proof takes under a minute per row.
+It is rerun as part of ``make mutants``, or alone with
+``make mutants MUTANT_IDS="7 27"``. A new width pair for ``snr_vec_mul``
+must be added to ``snr_vec_mul_params`` before either proof covers it.
+We checked the setup against two edits that do change the product (one
+adder input doubled, and the top slice of ``b`` shortened at ``B_W`` of 33),
+and eqy refuses both.
+
+Results
+-------
+
+The last run of ``make mutants`` with ``MUTANT_JOBS=3`` on the default units
+took 11 minutes of wall-clock time on an 8-core machine shared with other
+builds: 22 rows
+killed, 2 proved equivalent, none failed. The vector unit rows take longest,
+because its testbench builds and runs both builds.
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 6 8 22 25 25 10
+
+   * - id
+     - unit
+     - kind
+     - line
+     - old
+     - new
+     - verdict
+   * - 1
+     - vec
+     - control
+     - ``rtl/vec/snr_vec_norm.sv:248``
+     - ``if (res_q.pass == 2'd1) begin``
+     - ``if (res_q.pass != 2'd1) begin``
+     - killed
+   * - 2
+     - dma
+     - control
+     - ``rtl/dma/snr_dma_op.sv:127``
+     - ``if (start_offset_q[LINE_OFFSET_W-1:0] != '0) bad_field = 1'b1;``
+     - ``if (start_offset_q[LINE_OFFSET_W-1:0] == '0) bad_field = 1'b1;``
+     - killed
+   * - 3
+     - tvt
+     - control
+     - ``rtl/tvt/snr_tvt.sv:352``
+     - ``if (prog_apply) begin``
+     - ``if (!(prog_apply)) begin``
+     - killed
+   * - 4
+     - cp
+     - control
+     - ``rtl/cp/snr_cp_seq.sv:236``
+     - ``if ((issue && (icls == job_class_e'(c))) || (reissue && (c == int'(CLS_TRAIN)))) begin``
+     - ``if ((issue && (icls != job_class_e'(c))) || (reissue && (c == int'(CLS_TRAIN)))) begin``
+     - not run
+   * - 5
+     - cp
+     - control
+     - ``rtl/cp/snr_cp_regs.sv:438``
+     - ``if ((rd_addr >= REG_STATS) && (rd_addr < REG_STATS + AXIL_AW'(NUM_STATS * 8))) begin``
+     - ``if ((rd_addr >= REG_STATS) || (rd_addr < REG_STATS + AXIL_AW'(NUM_STATS * 8))) begin``
+     - not run
+   * - 6
+     - gemm
+     - control
+     - ``rtl/gemm/snr_gemm_out.sv:181``
+     - ``out_ctl_tile_done <= grant && head.tile_last;``
+     - ``out_ctl_tile_done <= grant || head.tile_last;``
+     - killed
+   * - 7
+     - vec
+     - control
+     - ``rtl/vec/snr_vec_mul.sv:68``
+     - ``if (k < (WIDTH >> l)) begin``
+     - ``if (k <= (WIDTH >> l)) begin``
+     - equivalent (eqy)
+   * - 8
+     - tvt
+     - control
+     - ``rtl/tvt/snr_tvt.sv:304``
+     - ``assign respond = (state_q == S_RESOLVE) || ((state_q == S_SCAN) && scan_done && !scan_prog_q);``
+     - ``assign respond = (state_q != S_RESOLVE) || ((state_q == S_SCAN) && scan_done && !scan_prog_q);``
+     - killed
+   * - 9
+     - cp
+     - control
+     - ``rtl/cp/snr_cp_ctl.sv:57``
+     - ``assign ctl_job_rsp_valid[c] = busy_q && dma_cp_ctl_rsp_valid && (owner_q == job_class_e'(c));``
+     - ``assign ctl_job_rsp_valid[c] = busy_q && dma_cp_ctl_rsp_valid && (owner_q != job_class_e'(c));``
+     - not run
+   * - 10
+     - gemm
+     - control
+     - ``rtl/gemm/snr_requant.sv:123``
+     - ``assign out_valid = valid_q[STAGES-1];``
+     - ``assign out_valid = valid_q[STAGES-2];``
+     - killed
+   * - 11
+     - tvt
+     - control
+     - ``rtl/tvt/snr_tvt_scan.sv:154``
+     - ``if (probe_en[p] && s2_use1_q[l] && probe_lo[p] < s2_hi1_q[l] && s2_lo1_q[l] < probe_hi[p]) begin``
+     - ``if (probe_en[p] || s2_use1_q[l] && probe_lo[p] < s2_hi1_q[l] && s2_lo1_q[l] < probe_hi[p]) begin``
+     - killed
+   * - 12
+     - vec
+     - control
+     - ``rtl/vec/snr_vec_tables.sv:82``
+     - ``assign lines_needed = gelu ? 5'((count_field + 8'd3) >> 2) : 5'((count_field + 8'd7) >> 3);``
+     - ``assign lines_needed = gelu ? 5'((count_field - 8'd3) >> 2) : 5'((count_field + 8'd7) >> 3);``
+     - killed
+   * - 13
+     - vec
+     - control
+     - ``rtl/vec/snr_vec_norm.sv:319``
+     - ``if (line_full) begin``
+     - ``if (!(line_full)) begin``
+     - killed
+   * - 14
+     - tvt
+     - control
+     - ``rtl/tvt/snr_tvt_scan.sv:134``
+     - ``if (s1_valid_q) begin``
+     - ``if (!(s1_valid_q)) begin``
+     - killed
+   * - 15
+     - spad
+     - control
+     - ``rtl/spad/snr_spad.sv:119``
+     - ``if (bank_rsp_valid[b] && bank_rsp_sel[b][p]) begin``
+     - ``if (bank_rsp_valid[b] || bank_rsp_sel[b][p]) begin``
+     - killed
+   * - 16
+     - cp
+     - data
+     - ``rtl/cp/snr_cp_seq.sv:221``
+     - ``assign index_q[u] = (owner_q == CLS_INFER) ? infer_index_q : train_index_q;``
+     - ``assign index_q[u] = (owner_q != CLS_INFER) ? infer_index_q : train_index_q;``
+     - not run
+   * - 18
+     - gemm
+     - data
+     - ``rtl/gemm/snr_stager.sv:175``
+     - ``.ctl_turn_clear(draining || ctl_stg_start),``
+     - ``.ctl_turn_clear(draining && ctl_stg_start),``
+     - killed
+   * - 19
+     - tvt
+     - data
+     - ``rtl/tvt/snr_tvt.sv:77``
+     - ``assign prog_versioned = (prog_q.kind == TT_KIND_VERSIONED);``
+     - ``assign prog_versioned = (prog_q.kind != TT_KIND_VERSIONED);``
+     - killed
+   * - 20
+     - vec
+     - data
+     - ``rtl/vec/snr_vec_norm.sv:386``
+     - ``scalar_q.ln_shift <= 5'(7'sd16 + 7'(h_q));``
+     - ``scalar_q.ln_shift <= 5'(7'sd16 - 7'(h_q));``
+     - killed
+   * - 21
+     - gemm
+     - data
+     - ``rtl/gemm/snr_gemm_ctl.sv:108``
+     - ``assign mode_abt = (subop_q == GEMM_ABT);``
+     - ``assign mode_abt = (subop_q != GEMM_ABT);``
+     - killed
+   * - 22
+     - dma
+     - data
+     - ``rtl/dma/snr_dma_rd.sv:67``
+     - ``assign data_take = ar_free && track_in_ready && !ctl_valid && data_valid;``
+     - ``assign data_take = ar_free || track_in_ready && !ctl_valid && data_valid;``
+     - killed
+   * - 23
+     - gemm
+     - data
+     - ``rtl/gemm/snr_gemm_slot.sv:67``
+     - ``assign turn_act = (cfg.mode == MODE_ATB);``
+     - ``assign turn_act = (cfg.mode != MODE_ATB);``
+     - killed
+   * - 24
+     - opt
+     - data
+     - ``rtl/opt/snr_opt_lane.sv:119``
+     - ``assign muv_round = 49'((muv_s2 + 64'sd32768) >>> 16);``
+     - ``assign muv_round = 49'((muv_s2 - 64'sd32768) >>> 16);``
+     - killed
+   * - 25
+     - vec
+     - data
+     - ``rtl/vec/snr_vec_lane.sv:354``
+     - ``side_q[n] <= side_q[n-1];``
+     - ``side_q[n] <= side_q[n-2];``
+     - killed
+   * - 26
+     - gemm
+     - data
+     - ``rtl/gemm/snr_gemm_walk.sv:96``
+     - ``row_base_next = row_base_q + step_lines;``
+     - ``row_base_next = row_base_q - step_lines;``
+     - killed
+   * - 27
+     - vec
+     - data
+     - ``rtl/vec/snr_vec_mul.sv:28``
+     - ``assign a_part[i] = signed'(a[A_W-1:16*i]);``
+     - ``assign a_part[i] = signed'(a[A_W-2:16*i]);``
+     - equivalent (eqy)
+   * - 29
+     - dma
+     - data
+     - ``rtl/dma/snr_dma_ctl.sv:87``
+     - ``rd_burst.len   = LEN_W'(BEATS_PER_LINE - 1);``
+     - ``rd_burst.len   = LEN_W'(BEATS_PER_LINE + 1);``
+     - killed
+   * - 31
+     - cp
+     - data
+     - ``rtl/cp/snr_cp_ctx.sv:185``
+     - ``hold_q       <= 1'b1;``
+     - ``hold_q       <= 1'b0;``
+     - not run
+   * - 32
+     - cp
+     - data
+     - ``rtl/cp/snr_cp_job.sv:305``
+     - ``req_sent_q <= 1'b1;``
+     - ``req_sent_q <= 1'b0;``
+     - not run
+   * - 33
+     - vec
+     - data
+     - ``rtl/vec/snr_vec_tables.sv:147``
+     - ``line_index_q <= line_index_q + 4'd1;``
+     - ``line_index_q <= line_index_q - 4'd1;``
+     - killed
+
+Every row names its test in the table: the unit testbench folder, or the
+eqy configuration for rows 7 and 27. A single row reruns with
+``make mutants MUTANT_IDS=<id>``, and a command processor row also needs
+``MUTANT_UNITS=cp``.
+
+Rows that left the table
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 6 22 29 29 10
+
+   * - id
+     - unit
+     - line
+     - old
+     - new
+     - reason
+   * - 17
+     - vec
+     - ``rtl/vec/snr_vec_red.sv:175``
+     - ``loss_q     <= loss_over ? '1 : loss_next[LOSS_W-1:0];``
+     - ``loss_q     <= loss_over ? '1 : loss_next[LOSS_W-2:0];``
+     - does not build
+   * - 28
+     - spad
+     - ``rtl/spad/snr_spad.sv:41``
+     - ``function automatic logic [SPAD_BANK_W-1:0] bank_of(input logic [ADDR_W-1:0] line);``
+     - ``function automatic logic [SPAD_BANK_W-2:0] bank_of(input logic [ADDR_W-1:0] line);``
+     - does not build
+   * - 30
+     - dma
+     - ``rtl/dma/snr_dma_agen.sv:86``
+     - ``page_sum[PAGE_W-1:0]``
+     - ``page_sum[PAGE_W-2:0]``
+     - does not build
