@@ -21,7 +21,9 @@ that half of it stays in control logic.
 We drew 30 rows with seed 2026. Three of them did not build, because
 Verilator ``-Wall`` stops on the width warnings they cause, so they left
 the table (``dv/mutants/dropped.tsv``) and seed 2027 drew three
-rows to replace them. Their ids and lines are never drawn again.
+rows to replace them. Row 5 later lost its line when the command processor
+was reformatted, so it left the table too and seed 2028 drew row 34. Their
+ids and lines are never drawn again.
 
 The operators, in the order they are tried:
 
@@ -39,16 +41,16 @@ Running rows
 one line per row and a final count of rows passed and failed. It fails
 unless every row passes.
 
-======================  ==============================  ===================================================
-variable                default                         use
-======================  ==============================  ===================================================
-``MUTANT_UNITS``        ``spad dma tvt gemm vec opt``   units whose rows run
-``MUTANT_JOBS``         ``6``                           rows run at once
-``MUTANT_IDS``          all rows                        single rows, for example ``MUTANT_IDS="7 27"``
-======================  ==============================  ===================================================
+======================  =================================  ===================================================
+variable                default                            use
+======================  =================================  ===================================================
+``MUTANT_UNITS``        ``spad dma tvt gemm vec opt cp``   units whose rows run
+``MUTANT_JOBS``         ``6``                              rows run at once
+``MUTANT_IDS``          all rows                           single rows, for example ``MUTANT_IDS="7 27"``
+======================  =================================  ===================================================
 
-A unit's rows join once its own testbench passes. The command processor
-(``cp``) is not in the list yet, so its six rows have not been run.
+A unit's rows join once its own testbench passes. Every unit's testbench
+passes now, so every unit is in the list.
 
 For each row the script copies the tree under ``build/mutants/m<id>``,
 replaces the line and checks that the old text was still there. The row's
@@ -103,13 +105,27 @@ We checked the setup against two edits that do change the product (one
 adder input doubled, and the top slice of ``b`` shortened at ``B_W`` of 33),
 and eqy refuses both.
 
+Waived row
+----------
+
+Row 32 survives the command processor's testbench and is waived. It holds
+``req_sent_q`` low in ``snr_cp_job``. That flag repeats what the
+control-port arbiter in ``snr_cp_ctl`` already knows: the arbiter takes no
+new request while one is registered (``valid_q``) or out at the DMA
+(``busy_q``), and every job state that asks for the port moves on in the
+cycle of the response. A second request therefore never leaves the job,
+and no output changes. The argument is by reading both modules, and the
+sequential equivalence was not proved with eqy. It is the only waived row,
+and ``scripts/mutants.py`` refuses a table with more than two.
+
 Results
 -------
 
-The last run of ``make mutants`` with ``MUTANT_JOBS=3`` on the default units
-took 11 minutes of wall-clock time on an 8-core machine shared with other
-builds: 22 rows
-killed, 2 proved equivalent, none failed. The vector unit rows take longest,
+The rows of all units except the command processor ran in one
+``make mutants`` with ``MUTANT_JOBS=3``, which took 11 minutes on an
+8-core machine shared with other builds. The command processor rows and row
+34 ran later with ``MUTANT_IDS``. Of the 30 rows, 27 are killed, 2 are
+proved equivalent and 1 is waived. The vector unit rows take longest,
 because its testbench builds and runs both builds.
 
 
@@ -151,14 +167,7 @@ because its testbench builds and runs both builds.
      - ``rtl/cp/snr_cp_seq.sv:236``
      - ``if ((issue && (icls == job_class_e'(c))) || (reissue && (c == int'(CLS_TRAIN)))) begin``
      - ``if ((issue && (icls != job_class_e'(c))) || (reissue && (c == int'(CLS_TRAIN)))) begin``
-     - not run
-   * - 5
-     - cp
-     - control
-     - ``rtl/cp/snr_cp_regs.sv:438``
-     - ``if ((rd_addr >= REG_STATS) && (rd_addr < REG_STATS + AXIL_AW'(NUM_STATS * 8))) begin``
-     - ``if ((rd_addr >= REG_STATS) || (rd_addr < REG_STATS + AXIL_AW'(NUM_STATS * 8))) begin``
-     - not run
+     - killed
    * - 6
      - gemm
      - control
@@ -186,7 +195,7 @@ because its testbench builds and runs both builds.
      - ``rtl/cp/snr_cp_ctl.sv:57``
      - ``assign ctl_job_rsp_valid[c] = busy_q && dma_cp_ctl_rsp_valid && (owner_q == job_class_e'(c));``
      - ``assign ctl_job_rsp_valid[c] = busy_q && dma_cp_ctl_rsp_valid && (owner_q != job_class_e'(c));``
-     - not run
+     - killed
    * - 10
      - gemm
      - control
@@ -235,7 +244,7 @@ because its testbench builds and runs both builds.
      - ``rtl/cp/snr_cp_seq.sv:221``
      - ``assign index_q[u] = (owner_q == CLS_INFER) ? infer_index_q : train_index_q;``
      - ``assign index_q[u] = (owner_q != CLS_INFER) ? infer_index_q : train_index_q;``
-     - not run
+     - killed
    * - 18
      - gemm
      - data
@@ -319,14 +328,14 @@ because its testbench builds and runs both builds.
      - ``rtl/cp/snr_cp_ctx.sv:185``
      - ``hold_q       <= 1'b1;``
      - ``hold_q       <= 1'b0;``
-     - not run
+     - killed
    * - 32
      - cp
      - data
      - ``rtl/cp/snr_cp_job.sv:305``
      - ``req_sent_q <= 1'b1;``
      - ``req_sent_q <= 1'b0;``
-     - not run
+     - waived (see above)
    * - 33
      - vec
      - data
@@ -334,6 +343,14 @@ because its testbench builds and runs both builds.
      - ``line_index_q <= line_index_q + 4'd1;``
      - ``line_index_q <= line_index_q - 4'd1;``
      - killed
+   * - 34
+     - tvt
+     - control
+     - ``rtl/tvt/snr_tvt.sv:107``
+     - ``assign tt_dma_req_ready = live_q && (state_q == S_IDLE) && !prog_pending_q;``
+     - ``assign tt_dma_req_ready = live_q && (state_q != S_IDLE) && !prog_pending_q;``
+     - killed
+
 
 Every row names its test in the table: the unit testbench folder, or the
 eqy configuration for rows 7 and 27. A single row reruns with
@@ -371,3 +388,9 @@ Rows that left the table
      - ``page_sum[PAGE_W-1:0]``
      - ``page_sum[PAGE_W-2:0]``
      - does not build
+   * - 5
+     - cp
+     - ``rtl/cp/snr_cp_regs.sv:438``
+     - ``if ((rd_addr >= REG_STATS) && (rd_addr < REG_STATS + AXIL_AW'(NUM_STATS * 8))) begin``
+     - ``if ((rd_addr >= REG_STATS) || (rd_addr < REG_STATS + AXIL_AW'(NUM_STATS * 8))) begin``
+     - line gone

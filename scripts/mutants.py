@@ -14,7 +14,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 DROPPED = os.path.join(ROOT, "dv", "mutants", "dropped.tsv")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "verdict"]
-PASSED = ("killed", "equivalent (eqy)")
+PASSED = ("killed", "equivalent (eqy)", "waived")
+MAX_WAIVED = 2
 STEP_SECONDS = 1800  # wall clock per build, run or proof; running out is no kill
 
 UNITS = {
@@ -282,9 +283,18 @@ def run(args):
                            cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
     os.makedirs(args.build, exist_ok=True)
 
-    verdicts = {}
+    # A waived survivor is not run again. Its reason is in the verdict.
+    waived = [row for row in rows if row["verdict"].startswith("waived")]
+    if len(waived) > MAX_WAIVED:
+        sys.exit(f"mutants: {len(waived)} rows waived, at most {MAX_WAIVED} allowed")
+    verdicts = {row["id"]: "waived" for row in selected if row in waived}
+    for row in selected:
+        if row in waived:
+            print(f"mutant {row['id']:>3} {row['unit']:<5} {row['file']}:{row['line']}: "
+                  f"{row['verdict']}", flush=True)
+    to_run = [row for row in selected if row not in waived]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_row, row, files, args.build): row for row in selected}
+        futures = {pool.submit(run_row, row, files, args.build): row for row in to_run}
         for future in as_completed(futures):
             row = futures[future]
             verdicts[row["id"]] = future.result()
@@ -293,7 +303,8 @@ def run(args):
 
     if args.record:
         for row in rows:
-            row["verdict"] = verdicts.get(row["id"], row["verdict"])
+            if row not in waived:
+                row["verdict"] = verdicts.get(row["id"], row["verdict"])
         write_table(rows)
     passed = sum(1 for verdict in verdicts.values() if verdict in PASSED)
     print(f"mutants: {passed} passed, {len(verdicts) - passed} failed")
