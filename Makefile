@@ -92,9 +92,12 @@ model:
 	  echo "make model: dv/murphi does not exist yet" >&2; exit 1; \
 	fi
 
+# FORMAL
+# SymbiYosys proofs of the FIFO, arbiter, scratchpad, version table and
+# command processor at small sizes. FORMAL_JOBS proofs run at once.
+FORMAL_JOBS ?= 4
 formal:
-	@echo "make $@: this target is not built yet" >&2
-	@exit 1
+	$(MAKE) -C dv/formal run BUILD_DIR=$(ROOT)/$(BUILD_DIR)/formal JOBS=$(FORMAL_JOBS)
 
 # MUTANTS
 # A unit's rows run once its own tests pass, so the command processor is

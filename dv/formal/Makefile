@@ -1,0 +1,45 @@
+# SymbiYosys proofs. `make run BUILD_DIR=<dir>` runs every task below, two at
+# a time, prints one line per task and fails unless every task passes.
+# `make planted` applies each fault of planted.tsv to a copy of the sources
+# and fails unless the named proof fails on it.
+
+SHELL := bash
+
+BUILD_DIR ?= ../../build/formal
+override BUILD_DIR := $(abspath $(BUILD_DIR))
+JOBS ?= 2
+
+PROOFS := \
+  fifo.d2_prove fifo.d3_prove fifo.d4_prove fifo.d3_cover \
+  rr_arb.n3_prove rr_arb.n10_prove rr_arb.n3_cover rr_arb.n10_cover \
+  spad.ctl_prove spad.b0_prove spad.b63_prove spad.cover \
+  tvt.prove tvt.cover \
+  cp_seq.prove cp_seq.cover \
+  cp.prove cp.cover
+
+RESULTS := $(addprefix $(BUILD_DIR)/result/,$(PROOFS))
+
+.PHONY: run planted clean FORCE
+
+run:
+	@rm -rf $(BUILD_DIR)/result
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(RESULTS) || true
+	@echo "formal: summary"
+	@fail=0; \
+	for proof in $(PROOFS); do \
+	  file=$(BUILD_DIR)/result/$$proof; \
+	  if [ -s $$file ]; then cat $$file; else printf '%-22s %-8s\n' $$proof ERROR; fi; \
+	  if [ ! -s $$file ] || [ "$$(awk '{print $$2}' $$file)" != PASS ]; then fail=1; fi; \
+	done; \
+	exit $$fail
+
+$(BUILD_DIR)/result/%: FORCE
+	@mkdir -p $(@D)
+	@./prove.sh $(word 1,$(subst ., ,$*)).sby $(word 2,$(subst ., ,$*)) $(BUILD_DIR)/work > $@ || true
+	@cat $@
+
+planted:
+	@./plant.sh $(BUILD_DIR)/planted
+
+clean:
+	rm -rf $(BUILD_DIR)

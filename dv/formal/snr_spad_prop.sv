@@ -1,0 +1,273 @@
+// Formal wrapper for snr_spad: read timing, bank exclusion, the partial-write lock and read-back of one line.
+module snr_spad_prop
+  import snr_pkg::*;
+#(
+    parameter  int unsigned SPAD_BYTES = 2048,
+    parameter  bit          DATA       = 1'b1,  // also check read data of the watched byte
+    parameter  int          WATCH_BYTE = -1,    // fixed byte of the line, or -1 for any byte
+    localparam int unsigned LINES      = SPAD_BYTES / LINE_BYTES,
+    localparam int unsigned ADDR_W     = $clog2(LINES),
+    localparam int unsigned BYTE_W     = $clog2(LINE_BYTES)
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic      [SPAD_PORTS-1:0]       req_valid,
+    input spad_req_t [SPAD_PORTS-1:0]       req,
+    input logic      [    ADDR_W-1:0]       watch_line,  // held for the whole run
+    input logic      [    BYTE_W-1:0]       watch_byte   // held for the whole run
+);
+
+  localparam logic [SPAD_PORTS-1:0] READ_PORTS =
+      (SPAD_PORTS'(1) << SPAD_PORT_STG_A) | (SPAD_PORTS'(1) << SPAD_PORT_STG_B) |
+      (SPAD_PORTS'(1) << SPAD_PORT_VEC_R) | (SPAD_PORTS'(1) << SPAD_PORT_OPT_R) |
+      (SPAD_PORTS'(1) << SPAD_PORT_DMA_R) | (SPAD_PORTS'(1) << SPAD_PORT_CP_R);
+  localparam int unsigned FOLDS = (ADDR_W + SPAD_BANK_W - 1) / SPAD_BANK_W;
+
+  spad_req_t                  req_array [SPAD_PORTS];
+  logic      [SPAD_PORTS-1:0] ready;
+  logic      [SPAD_PORTS-1:0] rsp_valid;
+  logic      [ LINE_BITS-1:0] rsp_data  [SPAD_PORTS];
+
+  for (genvar p = 0; p < SPAD_PORTS; p++) begin : g_req
+    assign req_array[p] = req[p];
+  end
+
+  snr_spad #(
+      .SPAD_BYTES(SPAD_BYTES)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .port_spad_req_valid(req_valid),
+      .spad_port_req_ready(ready),
+      .port_spad_req      (req_array),
+      .spad_port_rsp_valid(rsp_valid),
+      .spad_port_rsp_data (rsp_data)
+  );
+
+  // ENVIRONMENT
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) assume (!rst_n);
+    for (int p = 0; p < SPAD_PORTS; p++) begin
+      assume (req[p].line < SPAD_LINE_W'(LINES));
+      if (!READ_PORTS[p]) assume (req[p].write);
+    end
+  end
+
+  // The watched location is chosen once, before the first cycle.
+  logic [ADDR_W-1:0] watch_line_q;
+  logic [BYTE_W-1:0] watch_byte_q;
+
+  always_ff @(posedge clk) begin
+    watch_line_q <= watch_line;
+    watch_byte_q <= watch_byte;
+  end
+
+  always_comb begin
+    if (started_q) begin
+      assume (watch_line == watch_line_q);
+      assume (watch_byte == watch_byte_q);
+    end
+  end
+
+  // BANK OF A LINE
+  // Written from the scratchpad description rather than taken from the RTL.
+  function automatic logic [SPAD_BANK_W-1:0] bank_of(input logic [SPAD_LINE_W-1:0] line);
+    logic [FOLDS*SPAD_BANK_W-1:0] padded;
+    logic [SPAD_BANK_W-1:0] bank;
+    padded = '0;
+    padded[ADDR_W-1:0] = line[ADDR_W-1:0];
+    bank = '0;
+    for (int i = 0; i < FOLDS; i++) begin
+      bank = bank ^ padded[i*SPAD_BANK_W+:SPAD_BANK_W];
+    end
+    return bank;
+  endfunction
+
+  logic [SPAD_PORTS-1:0] accept;
+  logic [SPAD_PORTS-1:0] accept_read;
+  logic [SPAD_PORTS-1:0] accept_partial;
+
+  for (genvar p = 0; p < SPAD_PORTS; p++) begin : g_accept
+    assign accept[p]         = req_valid[p] && ready[p];
+    assign accept_read[p]    = accept[p] && !req[p].write;
+    assign accept_partial[p] = accept[p] && req[p].write && !(&req[p].mask);
+  end
+
+  // READ TIMING
+  // Every accepted read answers exactly SPAD_RD_LAT cycles later on its own
+  // port and nothing else answers, so each port also sees its reads in order.
+  for (genvar p = 0; p < SPAD_PORTS; p++) begin : g_timing
+    logic [SPAD_RD_LAT-1:0] reads_q;  // accepted reads, newest in bit 0
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reads_q <= '0;
+      end else begin
+        reads_q <= {reads_q[SPAD_RD_LAT-2:0], accept_read[p]};
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        assert (!ready[p] || req_valid[p]);
+        assert (rsp_valid[p] == (READ_PORTS[p] && reads_q[SPAD_RD_LAT-1]));
+      end
+    end
+  end
+
+  // BANK EXCLUSION AND PARTIAL-WRITE LOCK
+  for (genvar b = 0; b < SPAD_BANKS; b++) begin : g_bank
+    logic [SPAD_PORTS-1:0] bank_accept;
+    logic                  locked_q;  // a partial write was taken last cycle
+
+    for (genvar p = 0; p < SPAD_PORTS; p++) begin : g_port
+      assign bank_accept[p] = accept[p] && (bank_of(req[p].line) == SPAD_BANK_W'(b));
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        locked_q <= 1'b0;
+      end else begin
+        locked_q <= (bank_accept & accept_partial) != '0;
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        assert ((bank_accept & (bank_accept - 1'b1)) == '0);
+        if (locked_q) assert (bank_accept == '0);
+        cover (locked_q && (bank_accept == '0) && (req_valid != '0));
+      end
+    end
+  end
+
+  // READ-BACK OF THE WATCHED BYTE
+  logic [BYTE_W-1:0] byte_sel;
+
+  assign byte_sel = (WATCH_BYTE < 0) ? watch_byte : BYTE_W'(WATCH_BYTE);
+
+  if (DATA) begin : g_data
+    logic [SPAD_PORTS-1:0] watch_write;
+    logic [SPAD_PORTS-1:0] watch_read;
+    logic [           7:0] write_byte;
+    logic                  write_hit;
+    logic                  known_q = 1'b0;  // the byte has a value the block must return
+    logic [           7:0] value_q;
+    logic [           1:0] landing_q = '0;  // a write to the byte has not reached the RAM yet
+
+    always_comb begin
+      write_hit  = 1'b0;
+      write_byte = '0;
+      for (int p = 0; p < SPAD_PORTS; p++) begin
+        watch_write[p] = accept[p] && req[p].write &&
+            (req[p].line[ADDR_W-1:0] == watch_line) && req[p].mask[byte_sel];
+        watch_read[p] = accept_read[p] && (req[p].line[ADDR_W-1:0] == watch_line);
+        if (watch_write[p]) begin
+          write_hit  = 1'b1;
+          write_byte = req[p].data[byte_sel*8+:8];
+        end
+      end
+    end
+
+    // A reset drops writes still on their way to the RAM, so the byte is
+    // unknown after a reset that catches one.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        if (landing_q != '0) known_q <= 1'b0;
+        landing_q <= '0;
+      end else begin
+        landing_q <= {landing_q[0], write_hit};
+        if (write_hit) begin
+          known_q <= 1'b1;
+          value_q <= write_byte;
+        end
+      end
+    end
+
+    for (genvar p = 0; p < SPAD_PORTS; p++) begin : g_port
+      if (READ_PORTS[p]) begin : g_read
+        logic [SPAD_RD_LAT-1:0]      expect_q;
+        logic [SPAD_RD_LAT-1:0][7:0] expect_value_q;
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            expect_q <= '0;
+          end else begin
+            expect_q <= {expect_q[SPAD_RD_LAT-2:0], watch_read[p] && known_q};
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          expect_value_q <= {expect_value_q[SPAD_RD_LAT-2:0], value_q};
+        end
+
+        always_comb begin
+          if (rst_n && expect_q[SPAD_RD_LAT-1]) begin
+            assert (rsp_data[p][byte_sel*8+:8] == expect_value_q[SPAD_RD_LAT-1]);
+          end
+        end
+      end
+    end
+
+    // RAM CONTENT
+    // Holds the watched byte once its last write has landed. This is what
+    // lets induction close, and it is proved like the other assertions.
+    localparam int unsigned ROW_W = ADDR_W - SPAD_BANK_W;
+
+    logic [ROW_W-1:0] watch_row;
+
+    assign watch_row = watch_line[ADDR_W-1:SPAD_BANK_W];
+
+    for (genvar b = 0; b < SPAD_BANKS; b++) begin : g_ram
+      logic [7:0] ram_byte;
+      logic       acc_on_watch;
+
+      assign ram_byte = u_dut.g_bank[b].u_bank.u_ram.g_flop.mem[watch_row][byte_sel*8+:8];
+      assign acc_on_watch = u_dut.g_bank[b].u_bank.acc_valid_q &&
+          u_dut.g_bank[b].u_bank.acc_write_q && (u_dut.g_bank[b].u_bank.acc_row_q == watch_row);
+
+      always_comb begin
+        // Reset leaves the RAM alone, so this one holds in reset as well.
+        if ((bank_of(SPAD_LINE_W'(watch_line)) == SPAD_BANK_W'(b)) && known_q && (landing_q == '0)) begin
+          assert (ram_byte == value_q);
+        end
+        if (rst_n && (bank_of(SPAD_LINE_W'(watch_line)) == SPAD_BANK_W'(b))) begin
+          // a write on its way to the watched byte is the one last taken
+          if (acc_on_watch && (u_dut.g_bank[b].u_bank.acc_full_q ||
+                               u_dut.g_bank[b].u_bank.acc_mask_q[byte_sel])) begin
+            assert (known_q && (landing_q != '0));
+            assert (u_dut.g_bank[b].u_bank.acc_data_q[byte_sel*8+:8] == value_q);
+          end
+          if (landing_q[0]) begin
+            assert (acc_on_watch && (u_dut.g_bank[b].u_bank.acc_full_q ||
+                                     u_dut.g_bank[b].u_bank.acc_mask_q[byte_sel]));
+          end
+          if (landing_q == 2'b10) begin
+            assert ((ram_byte == value_q) ||
+                    (acc_on_watch && u_dut.g_bank[b].u_bank.acc_merge_q &&
+                     u_dut.g_bank[b].u_bank.acc_mask_q[byte_sel]));
+          end
+          // the merge writes back what the read half of the partial write saw
+          if (acc_on_watch && u_dut.g_bank[b].u_bank.acc_merge_q) begin
+            assert (u_dut.g_bank[b].u_bank.ram_rdata[byte_sel*8+:8] == ram_byte);
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        cover (known_q && watch_read[SPAD_PORT_CP_R] && (landing_q != '0));
+        cover (g_port[SPAD_PORT_STG_A].g_read.expect_q[SPAD_RD_LAT-1] &&
+               rsp_valid[SPAD_PORT_STG_B]);
+      end
+    end
+  end
+
+endmodule
