@@ -1,0 +1,353 @@
+Formal verification
+===================
+
+We prove with SymbiYosys the properties that simulation reaches least
+easily: ordering, exclusive ownership, nothing lost or duplicated, and
+progress within a bound. Each proof wraps one unit in a small property
+module under ``dv/formal``. The wrapper drives every input of the unit
+freely, assumes only what the unit's neighbours guarantee, and states the
+properties as immediate assertions, which is the form Yosys reads. Every run
+starts in reset, and ``rst_n`` is free after the first cycle, so a reset in
+the middle of traffic is part of every proof.
+
+Most wrappers keep a small reference of their own, built from the interface
+specification rather than from the RTL: a count of queue occupancy, one
+followed element, one watched scratchpad byte, two watched table entries.
+The symbolic choices (which element, which line, which entries) are free
+inputs held constant for the run, so a proof covers every choice at once.
+
+Running
+-------
+
+``make formal`` runs every task below, four at a time, and prints one line per
+task with its result, bound and run time. It fails unless every task passes,
+and a task that errors, times out or stays undecided counts as failed. The
+same list runs alone with
+
+.. code-block:: sh
+
+   make -C dv/formal run BUILD_DIR=$PWD/build/formal
+
+Work folders and logs go to ``BUILD_DIR/work``. Each task has a time limit in
+its ``.sby`` file (10 to 30 minutes).
+
+Proofs
+------
+
+Run times were measured on the shared 8-core build machine with two proofs at
+a time. The whole list takes about 13 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 20 26 14
+
+   * - task
+     - unit and size
+     - engine
+     - bound
+     - run time
+   * - ``fifo.d2_prove``, ``d3_prove``, ``d4_prove``
+     - ``snr_fifo``, depth 2, 3 and 4, 2-bit data
+     - abc pdr
+     - unbounded
+     - 1 s each
+   * - ``rr_arb.n3_prove``, ``n10_prove``
+     - ``snr_rr_arb``, 3 and 10 requesters
+     - abc pdr
+     - unbounded
+     - 1 s each
+   * - ``spad.ctl_prove``
+     - ``snr_spad``, 2 KiB (16 banks of 2 rows), all 10 ports
+     - smtbmc, yices
+     - unbounded, k-induction at depth 6
+     - 30 s
+   * - ``spad.b0_prove``, ``b63_prove``
+     - as above, watched byte 0 and byte 63
+     - smtbmc, yices and boolector
+     - unbounded, k-induction at depth 6
+     - 3 min and 8 min
+   * - ``tvt.prove``
+     - ``snr_tvt``, full 64-entry table
+     - smtbmc, bitwuzla
+     - unbounded, k-induction at depth 3
+     - 4 min
+   * - ``cp_seq.prove``
+     - ``snr_cp_seq``, 4 units, both classes
+     - smtbmc, yices
+     - unbounded, k-induction at depth 4
+     - 1 s
+   * - ``cp.prove``
+     - ``snr_cp`` whole, every port free
+     - smtbmc, yices
+     - unbounded, k-induction at depth 3
+     - 10 s
+
+Each prove task has a cover task beside it (``fifo.d3_cover``,
+``rr_arb.n3_cover``, ``rr_arb.n10_cover``, ``spad.cover``, ``tvt.cover``,
+``cp_seq.cover``, ``cp.cover``) that must reach every cover statement of the
+wrapper within its depth (10 to 40 cycles). The covers show that the
+interesting cases happen under the assumptions: a followed element leaving a
+full queue, a requester passed over N-1 times, a checked read right after a
+write to the same byte, an inference read of an old pinned version, a flip of
+a dirty entry, an inference op issued while a training op runs, and a commit
+of a whole training job. ``tvt.cover`` runs on a copy of the package with
+``TT_ENTRIES`` set to 8, made in the work folder, because two table commands
+at 64 entries take more than 45 cycles. The proof itself runs at 64.
+
+Properties
+----------
+
+``snr_fifo``:
+
+* ``count`` equals pushes minus pops, and stays within ``DEPTH``.
+* ``in_ready`` is low exactly when the queue holds ``DEPTH`` entries and
+  ``out_valid`` is high exactly when it holds any, so no write is taken when
+  full and no read when empty.
+* An element chosen at its push leaves after exactly the elements that were
+  ahead of it, and with its own data. It is at the head, valid and unchanged,
+  from the moment they are gone. With any element choosable, nothing is lost,
+  duplicated or reordered.
+
+``snr_rr_arb``:
+
+* At most one grant, and only to a requester.
+* Some requester is granted whenever any requests.
+* A requester that holds its request sees at most N-1 grants taken by others
+  before its own, and is granted when it has seen N-1. With ``advance`` high
+  every cycle this is a grant within N cycles. Cycles without ``advance`` are
+  not counted, because the bank holds its arbiter for one cycle during a
+  partial write.
+
+``snr_spad``:
+
+* A read taken on a port is answered on that port exactly ``SPAD_RD_LAT``
+  cycles later, once, and nothing else is answered, so each port sees its
+  reads in order. Write-only ports never answer. Ready is never high without
+  valid.
+* No bank takes two requests in one cycle. The bank of a line is computed in
+  the wrapper from the scratchpad description (XOR of the line address in
+  groups of four bits), not taken from the RTL.
+* In the cycle after a bank takes a partial write it takes nothing, so no
+  access falls between the read and the write of the merge.
+* For one watched line and byte, every read returns the value of the last
+  write to that byte taken before the read, whichever ports they came
+  through, with full and partial writes mixed. A reset that catches a write
+  on its way to the RAM makes the byte unknown, and one that does not leaves
+  it known, because reset keeps the RAM.
+
+``snr_tvt``, for two watched entries and every request:
+
+* Committed bits change only in the cycle after a commit, and then exactly for
+  the entries that were dirty. The one exception is the entry a command has
+  just programmed, whose committed and dirty bits read 0.
+* After a commit or a discard no entry is dirty. A discard changes no
+  committed bit. An entry turns dirty only in the cycle a training write
+  through it is answered without error.
+* A training write through a versioned entry resolves to the region that is
+  not committed, never to the committed one, and the entry is dirty when the
+  answer arrives. A training read resolves to the committed region.
+* An inference read resolves to the region of the version pinned at the last
+  pin, whatever commits happened since.
+* The error code of every request through the watched entry is exactly the
+  one the specification gives (invalid entry, inference write to a versioned
+  entry, footprint past the size, in that order). An absolute write is
+  refused, and an absolute read that reaches a versioned region of the
+  watched entry is refused.
+* Two valid entries never overlap, and the two regions of a versioned entry
+  never overlap each other. A command that succeeds leaves no region over
+  either ring. ``bad`` is reported exactly for the alignment and size faults
+  of the specification and for a region that runs past 2^40. Kind 0 always
+  succeeds.
+* Every request is answered once, within 20 cycles (a scan of the table), and
+  every command within 42 cycles (a command can wait for a scan that was
+  taken in its own cycle).
+
+``snr_cp_seq``:
+
+* For each class and unit, issued minus completed (modulo the 2-bit
+  counters) equals the number of ops of that class the unit holds, as
+  counted by the wrapper from the slot states and responses. It never
+  exceeds one, so completions never run ahead of issues.
+* An op leaves the program head only when its class is enabled, no op of its
+  class is open on any unit in its wait mask, and its unit is idle. A
+  training op leaves the head only when no stopped training op waits to be
+  sent again. Both classes never issue in one cycle.
+
+``snr_cp``:
+
+* ``cp_tt_commit`` and ``cp_tt_discard`` never fire together, and a commit
+  fires only at the end of a commit drain.
+* While a training job is in its commit drain or flip, the inference job is
+  idle, so no inference job starts (``cp_tt_pin``) during a drain or a flip.
+* The training and inference issue enables are never high together, which is
+  the contract the ``snr_cp_seq`` proof assumes.
+
+Assumptions
+-----------
+
+Each assumption is a guarantee of a neighbouring unit. The table says where
+it is checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - proof
+     - assumption
+     - checked by
+   * - all
+     - reset is asserted in the first cycle
+     - (start of every run)
+   * - ``spad``
+     - line addresses are below ``SPAD_BYTES / 64``, and write-only ports
+       only write
+     - ``snr_spad_chk``
+   * - ``tvt``
+     - one table command at a time, and ring base and size stay still while
+       a command is open
+     - ``snr_cp_chk`` (one command), see the gaps below for the rings
+   * - ``tvt``
+     - no commit or discard while a training request waits for its answer,
+       and no pin while an inference request waits
+     - ``snr_tvt_chk`` (``a_no_flip_at_write``) for the cycle of the dirty
+       update only
+   * - ``cp_seq``, ``cp``
+     - a unit answers only an op it has taken, and inference programs have
+       no optimizer ops
+     - ``snr_cp_chk`` (``a_rsp_in_flight``, ``a_opt_training_only``)
+   * - ``cp_seq``
+     - the two classes are never enabled together
+     - the ``cp`` proof
+   * - ``spad``
+     - the requests are not held: a request may change or drop before it is
+       taken, which is more than a requester does
+     - (none needed)
+
+Induction invariants
+--------------------
+
+The k-induction proofs close at small depth because the wrappers also assert
+a few facts about the unit's own registers: the watched scratchpad byte in
+its RAM row and in the access stage of its bank, the table's copy of the
+watched entries, the position of the table scan and what it has compared,
+and the commit reason of the training job. These are proved like every other
+assertion. They name internal signals, so a change in the RTL that renames
+or retimes them makes the proof fail to build or fail, and the wrapper has to
+follow. A proof that fails this way is reported as failed, never skipped.
+
+Planted faults
+--------------
+
+Every proof has been run on copies of the RTL with a fault planted, and each
+one failed with a counterexample. ``make -C dv/formal planted`` repeats this:
+it applies each row of ``planted.tsv`` to its own copy under
+``BUILD_DIR/planted`` and fails unless the proof named in the row fails. A
+row whose old text is no longer in the file is reported as not applied and
+also fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - proof
+     - planted fault
+     - counterexample
+   * - ``fifo.d2_prove``
+     - ``in_ready`` high at ``DEPTH`` entries
+     - RESULT_1
+   * - ``fifo.d3_prove``
+     - read pointer wraps to 1
+     - RESULT_2
+   * - ``fifo.d4_prove``
+     - storage written on ``in_valid`` alone
+     - RESULT_3
+   * - ``rr_arb.n3_prove``
+     - priority stays on the last winner
+     - RESULT_4
+   * - ``rr_arb.n10_prove``
+     - fixed priority
+     - RESULT_5
+   * - ``spad.ctl_prove``
+     - bank open during the read half of a partial write
+     - RESULT_6
+   * - ``spad.ctl_prove``
+     - read valid held in the last return stage
+     - RESULT_7
+   * - ``spad.b0_prove``
+     - merge takes the old byte where the mask is set
+     - RESULT_8
+   * - ``spad.b63_prove``
+     - merge mask reversed
+     - RESULT_9
+   * - ``spad.b0_prove``
+     - bank row taken from the wrong line bits
+     - RESULT_10
+   * - ``tvt.prove``
+     - training write resolves to the committed region
+     - RESULT_11
+   * - ``tvt.prove``
+     - scan skips every entry during a command
+     - RESULT_12
+   * - ``tvt.prove``
+     - commit also flips pinned entries
+     - RESULT_13
+   * - ``tvt.prove``
+     - pin takes the committed bits with the dirty ones flipped
+     - RESULT_14
+   * - ``cp_seq.prove``
+     - wait mask ignored at issue
+     - RESULT_15
+   * - ``cp.prove``
+     - inference fetch not held during a commit
+     - RESULT_16
+
+Concurrent twins
+----------------
+
+Every property above also has to hold in simulation as concurrent SVA in the
+bound checkers under ``rtl/check``, which Verilator runs in every test. Most
+already have a twin there (``snr_fifo_chk``, ``snr_rr_arb_chk``,
+``snr_spad_chk``, ``snr_tvt_chk``, ``snr_cp_chk``). These do not have one
+yet:
+
+* ``snr_fifo``: the order and data of a followed element.
+* ``snr_spad``: the read-back of the last written value of a line.
+* ``snr_tvt``: dirty bits rising only with a training write, no dirty bit
+  after a commit or discard, no two valid entries overlapping, the exact
+  ``bad`` result, the error code of every request, and the answer bounds.
+* ``snr_cp_seq``: the wait mask checked at issue, and no new training op
+  while a stopped one waits.
+
+What is left out
+----------------
+
+* The scratchpad is proved at 2 KiB, the smallest size the RTL accepts,
+  which still has all 16 banks, both rows of a bank and every port colliding.
+  Larger sizes add only row address bits. The read-back is proved for bytes 0
+  and 63 of a symbolic line. A proof with a symbolic byte did not finish in
+  20 minutes.
+* The RAM wrapper is proved in its behavioural form. The ASAP7 macro tiling
+  is not part of any proof.
+* The table proof relies on the scan comparing four entries a cycle (the
+  default of ``snr_tvt_scan``), which sets the answer bounds. It does not
+  prove that ``overlap`` is reported only for a real overlap, so a table
+  that refused too much would pass.
+* The command processor proofs cover the sequencer alone and the commit and
+  pin rules of the whole unit. Preemption with resume from the recorded
+  index, the abort rules, the ring pointers and the registers are left to
+  simulation and to the protocol models.
+* No proof spans two units. The contracts between them are the assumptions
+  above, and the scratchpad's own requesters, the DMA, the GEMM and the
+  vector unit have no proof here.
+
+Gaps
+----
+
+* A ring's base and size can be rewritten while its ring is empty and its
+  class idle, and nothing compares the new ring with the table. The table
+  checks rings only when an entry is programmed, so a ring moved onto an
+  existing entry, or moved during a table command, is accepted, and the
+  completion write-back could then land in a versioned region. The
+  specification states only the check at programming time.
+* The specification does not say what a table command with a region that runs
+  past 2^40 returns. The table reports ``bad``.

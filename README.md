@@ -165,5 +165,5 @@ reduced sizes or a further split before `make pnr` can take them.
 | `doc/workload.rst` | the decoder-layer step program |
 | `doc/command_processor.rst`, `doc/version_table.rst`, `doc/dma.rst`, `doc/scratchpad.rst`, `doc/gemm.rst`, `doc/vector_unit.rst`, `doc/optimizer.rst` | unit designs |
 | `doc/implementation.rst` | synthesis, layout and timing |
-| `doc/coverage.rst`, `doc/mutants.rst` | coverage figures and the mutant table |
+| `doc/coverage.rst`, `doc/mutants.rst`, `doc/formal.rst` | coverage figures, the mutant table and the formal proofs |
 | `doc/reference_layer.rst` | the NumPy float64 reference layer |
