@@ -111,6 +111,7 @@ mutants, formal and coverage.
 | one training step of the mini case (T = 32, D = 64) on the RTL | bit for bit with the model | matches | `make test` (`step_mini`) |
 | RTL line and branch coverage | 90% | 99.9% lines, 99.0% branches | `make coverage` |
 | mutants | every one caught, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 18 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
 | small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +558 ps, 1.26 M cells | `make synth-small` |
 | large scratchpad alone, synthesis at WC | no negative slack at 3,125 ps | +352 ps | `make synth-large.snr_spad` |
 | DMA op engine, routed at WC and BC | routed, no DRC, no negative slack | routed, 0 DRC, setup +544 ps, hold +30 ps | `make pnr-small.snr_dma_op` |
