@@ -117,8 +117,8 @@ mutants, formal and coverage.
 | DMA op engine, routed at WC and BC | routed, no DRC, no negative slack | routed, 0 DRC, setup +544 ps, hold +30 ps | `make pnr-small.snr_dma_op` |
 
 The gradient figure is measured on the reference model. The RTL matches the
-model bit for bit on the mini step, and the twenty-step comparison at
-T = 128 and D = 256 is `make train20`. The figures of `make synth`,
+model bit for bit on the mini step and on every step of the reference layer
+that `make train20` has run (see the known issues). The figures of `make synth`,
 `make pnr` and `make gate` and what was not run are in
 `doc/implementation.rst`.
 
@@ -128,8 +128,13 @@ reduced sizes or a further split before `make pnr` can take them.
 
 ## Known issues
 
-- Twenty steps of the reference layer on the RTL (`make train20`) have not
-  been run to the end. One step of the mini case matches the model.
+- Twenty steps of the reference layer on the large-build RTL
+  (`make train20`) had not finished when this was written. The first 14
+  steps each matched the model bit for bit in loss and every master,
+  momentum and working copy, with an inference job inside each step whose
+  result matched the model at its pinned version and whose first load came
+  at most 394 cycles after its doorbell. A step takes about 2.46 million
+  cycles, about four minutes here.
 - The large build was not synthesized whole. Mapping a PE takes about 8.5 s
   here, so the 1,024-PE array alone needs hours. Only the large scratchpad
   was synthesized.
