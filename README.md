@@ -145,12 +145,13 @@ reduced sizes or a further split before `make pnr` can take them.
   walkers, +558 ps before placement). They are likely to fail first after
   placement, and a register slice on each scratchpad request port would cut
   them.
-- INT32 GEMM outputs run at full rate from K of about 4 x ARRAY, not from
-  2 x ARRAY as the plan states (K = 64 gives 73% in the large build),
-  because skid-buffer credits return only after the output pipeline.
+- INT32 GEMM outputs run at full rate from K of about 4 x ARRAY rather than
+  from 2 x ARRAY, which the 2 x ARRAY skid buffer was sized for (K = 64
+  gives 73% in the large build), because skid-buffer credits return only
+  after the output pipeline.
 - The vector unit waits 10 to 30 cycles at each pass boundary for the row's
   scalars, so a micro-batch of the reference layer takes about 120,000
-  vector cycles against the plan's 70,000 to 110,000.
+  vector cycles against a budget of 70,000 to 110,000.
 - The optimizer takes 11.7 cycles per 32-element group on an update, where
   its arithmetic alone would allow about 8.
 - Mutant 32 (command processor) is waived on an argument, not proved
