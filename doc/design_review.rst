@@ -97,7 +97,7 @@ First review
      - The reference step with everything resident needed about 2.3 MiB.
      - Masters and momentum stream through the optimizer, and the program
        keeps the training window within 1.5 MiB.
-     - The step program keeps the training window within 1.5 MiB (``make -C dv/step run``), and ``make train20`` runs it on the large-build RTL with an inference job in every step. The first 14 of its 20 steps had matched the model when this was written.
+     - The step program keeps the training window within 1.5 MiB (``make -C dv/step run``), and ``make train20`` runs it on the large-build RTL with an inference job in every step. All 20 steps match the model bit for bit.
    * - 12
      - medium
      - An inference program preload was not checked against its window.

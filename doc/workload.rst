@@ -273,7 +273,8 @@ The testbench can compare the same lines from the RTL bit for bit.
 Results
 -------
 
-Measured on the model. The RTL has not run this program yet.
+Measured on the model alone with the targets above. The results on the RTL
+follow in the next section.
 
 ==========  ===============================  =================================
 target      figure                           result
@@ -301,3 +302,75 @@ configuration and the descriptor. ``step_inputs`` gives the input entry of
 each step. The testbench applies these through its own register and memory
 calls, rings the doorbell once per step and reads the same registers and
 committed regions as ``step_main``.
+
+Running on the RTL
+------------------
+
+The top-level testbench links the builder and runs the step image on the
+block as a host would. It writes the memory segments, programs the tensor
+table, the rings, the windows and the configuration through the registers,
+then writes each step's inputs and descriptor and rings the training
+doorbell. Every host access also goes to the reference model. Memory answers
+with random latency and backpressure, the block starts from random state
+with its assertions on, and every shadow region starts with random bytes, so
+a read of the wrong version shows in the results.
+
+Inference jobs run inside the step. Each job loads both working copies of
+one adapter through their versioned entries, computes ``a b^T`` with one
+GEMM and stores it to a scratch entry (entry 60, placed above the step's
+regions). Its doorbell rings while the step runs, and the test requires the
+job to end before the step commits. The model therefore starts the training
+job, starts and runs the inference job on the versions pinned before the
+step, and then finishes the training job.
+
+==================  =====  =====================================================
+test                build  steps and inference jobs
+==================  =====  =====================================================
+``step_mini``       small  One step of the mini case, part of ``make test``. One
+                           job is rung at the first training GEMM and one at
+                           the first write-back of a shadow master. The test is
+                           also listed for the large build.
+``step_train20``    large  Twenty steps of the reference case, run by
+                           ``make train20``. One job per step, rung at the
+                           first GEMM of step 0 and later at a random point
+                           between 5% and 90% of the first step's length.
+==================  =====  =====================================================
+
+After every step both tests compare the following with the model bit for
+bit:
+
+* the status words of the step and of its inference jobs
+* ``LOSS``, ``NORM``, ``STEP_FLAGS`` and the committed and dirty bits
+* both regions of the master, momentum and working copy of every trainable
+  tensor
+* the result of every inference job
+* every memory page that either side has written
+
+``make train20`` also writes the block's step log in the format of
+``train.log`` and compares it line for line with the log of the model's own
+twenty steps. ``TRAIN_STEPS`` sets a shorter run.
+
+==============  ========================================  ==========================================
+test            figure                                    result
+==============  ========================================  ==========================================
+step_mini       comparison with the model                 bit-identical, seeds 1 to 4
+step_mini       ops and cycles, small build               1,524 ops, 452,000 cycles
+step_mini       unit busy, small build                    DMA 44%, GEMM 45%, vector 22%,
+                                                          optimizer 4%
+step_mini       MAC-active cycles, small build            38% of the step
+step_mini       run time, small build                     11 to 25 s
+step_mini       large build                               634 ops, 195,000 cycles, bit-identical
+step_train20    steps bit-identical to the model          20 of 20, every step committed
+step_train20    loss, steps 0-1 to 18-19                  58,493 to 34,186 (-41.6%), as on the model
+step_train20    cycles per step                           2.46 M (49.3 M for twenty steps)
+step_train20    unit busy, large build                    DMA 56%, GEMM 29%, vector 23%,
+                                                          optimizer 3%
+step_train20    MAC-active cycles, large build            23% of the step
+step_train20    run time                                  88 minutes at 9,300 cycles/s
+both            first load of an inference job            81 to 412 cycles after its doorbell
+==============  ========================================  ==========================================
+
+The large build spends 2.46 M cycles on a step. The busy figures of the four
+units add up to little more than the step, so the units mostly run one after
+another, and DMA is busy for more than half of it. The array multiplies in
+80% of the GEMM unit's busy cycles.

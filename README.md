@@ -109,6 +109,7 @@ mutants, formal and coverage.
 | the same, doorbell around the commit flip (nine times) | within 5,000 cycles | 305 cycles at worst | `make perf` |
 | one step's gradients against NumPy float64, every trainable tensor | at most 2^-7 normalized error | 2^-8.97 at worst (model) | `make grad` |
 | one training step of the mini case (T = 32, D = 64) on the RTL | bit for bit with the model | matches | `make test` (`step_mini`) |
+| twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | 20 of 20 steps match, loss down 41.6%, inference first load 81 to 412 cycles after its doorbell | `make train20` |
 | RTL line and branch coverage | 90% | 99.9% lines, 99.0% branches | `make coverage` |
 | mutants | every one caught, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 18 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
@@ -117,8 +118,9 @@ mutants, formal and coverage.
 | DMA op engine, routed at WC and BC | routed, no DRC, no negative slack | routed, 0 DRC, setup +544 ps, hold +30 ps | `make pnr-small.snr_dma_op` |
 
 The gradient figure is measured on the reference model. The RTL matches the
-model bit for bit on the mini step and on every step of the reference layer
-that `make train20` has run (see the known issues). The figures of `make synth`,
+model bit for bit on the mini step and on all twenty steps of the reference
+layer. A reference step takes about 2.46 million cycles, and `make train20`
+ran for 88 minutes here. The figures of `make synth`,
 `make pnr` and `make gate` and what was not run are in
 `doc/implementation.rst`.
 
@@ -128,13 +130,6 @@ reduced sizes or a further split before `make pnr` can take them.
 
 ## Known issues
 
-- Twenty steps of the reference layer on the large-build RTL
-  (`make train20`) had not finished when this was written. The first 14
-  steps each matched the model bit for bit in loss and every master,
-  momentum and working copy, with an inference job inside each step whose
-  result matched the model at its pinned version and whose first load came
-  at most 394 cycles after its doorbell. A step takes about 2.46 million
-  cycles, about four minutes here.
 - The large build was not synthesized whole. Mapping a PE takes about 8.5 s
   here, so the 1,024-PE array alone needs hours. Only the large scratchpad
   was synthesized.
