@@ -130,6 +130,10 @@ reduced sizes or a further split before `make pnr` can take them.
 
 ## Known issues
 
+- A reference-layer step takes about 2.46 million cycles on the large
+  build, about five times a budget of roughly 450,000. The units mostly run
+  one after another (DMA busy 56%, GEMM 29%, vector 23%, optimizer 3%), so
+  the step program's scheduling rather than the RTL sets the figure.
 - The large build was not synthesized whole. Mapping a PE takes about 8.5 s
   here, so the 1,024-PE array alone needs hours. Only the large scratchpad
   was synthesized.
