@@ -19,7 +19,7 @@ inputs held constant for the run, so a proof covers every choice at once.
 Running
 -------
 
-``make formal`` runs every task below, four at a time, and prints one line per
+``make formal`` runs every task below, two at a time, and prints one line per
 task with its result, bound and run time. It fails unless every task passes,
 and a task that errors, times out or stays undecided counts as failed. The
 same list runs alone with
@@ -35,7 +35,7 @@ Proofs
 ------
 
 Run times were measured on the shared 8-core build machine with two proofs at
-a time. The whole list takes about 13 minutes.
+a time. The whole list takes about 7 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -60,17 +60,17 @@ a time. The whole list takes about 13 minutes.
      - ``snr_spad``, 2 KiB (16 banks of 2 rows), all 10 ports
      - smtbmc, yices
      - unbounded, k-induction at depth 6
-     - 30 s
+     - 0.5 to 1.5 min
    * - ``spad.b0_prove``, ``b63_prove``
      - as above, watched byte 0 and byte 63
-     - smtbmc, yices and boolector
+     - smtbmc, yices
      - unbounded, k-induction at depth 6
-     - 3 min and 8 min
+     - 2.5 to 3 min each
    * - ``tvt.prove``
      - ``snr_tvt``, full 64-entry table
      - smtbmc, bitwuzla
      - unbounded, k-induction at depth 3
-     - 4 min
+     - 2 to 4 min
    * - ``cp_seq.prove``
      - ``snr_cp_seq``, 4 units, both classes
      - smtbmc, yices
@@ -92,7 +92,9 @@ write to the same byte, an inference read of an old pinned version, a flip of
 a dirty entry, an inference op issued while a training op runs, and a commit
 of a whole training job. ``tvt.cover`` runs on a copy of the package with
 ``TT_ENTRIES`` set to 8, made in the work folder, because two table commands
-at 64 entries take more than 45 cycles. The proof itself runs at 64.
+at 64 entries take more than 45 cycles. The proof itself runs at 64. The same
+small table serves ``tvt.small_bmc``, a bounded run to depth 20 that is used
+only for the planted faults below.
 
 Properties
 ----------
@@ -205,7 +207,8 @@ it is checked.
    * - ``tvt``
      - one table command at a time, and ring base and size stay still while
        a command is open
-     - ``snr_cp_chk`` (one command), see the gaps below for the rings
+     - ``snr_tvt_chk`` (``a_prog_one_at_a_time``), and see the gaps below
+       for the rings
    * - ``tvt``
      - no commit or discard while a training request waits for its answer,
        and no pin while an inference request waits
@@ -217,11 +220,11 @@ it is checked.
      - ``snr_cp_chk`` (``a_rsp_in_flight``, ``a_opt_training_only``)
    * - ``cp_seq``
      - the two classes are never enabled together
-     - the ``cp`` proof
-   * - ``spad``
-     - the requests are not held: a request may change or drop before it is
-       taken, which is more than a requester does
-     - (none needed)
+     - the ``cp`` proof, ``snr_cp_chk`` (``a_one_class_issues``)
+
+The scratchpad proofs do not assume that a request is held until it is
+taken. A request may change or drop in any cycle, which covers more than the
+requesters ever do.
 
 Induction invariants
 --------------------
@@ -238,68 +241,82 @@ follow. A proof that fails this way is reported as failed, never skipped.
 Planted faults
 --------------
 
-Every proof has been run on copies of the RTL with a fault planted, and each
-one failed with a counterexample. ``make -C dv/formal planted`` repeats this:
-it applies each row of ``planted.tsv`` to its own copy under
-``BUILD_DIR/planted`` and fails unless the proof named in the row fails. A
-row whose old text is no longer in the file is reported as not applied and
-also fails the target.
+Every proof has been run on copies of the RTL with a fault planted, and none
+of them passed. ``make -C dv/formal planted BUILD_DIR=<dir>`` repeats this.
+It applies each row of ``planted.tsv`` (task, file, old text, new text) to
+its own copy under ``BUILD_DIR/planted`` and fails unless the named task
+fails. A row whose old text is no longer in its file exactly once is
+reported as not applied, which also fails the target. ``ROWS="3 7"`` runs
+some rows only.
+
+A k-induction proof checks its base case only to its induction depth, so a
+fault that needs a long run to show leaves that proof undecided instead of
+giving a counterexample. Such faults are also run against a bounded task
+that reaches them: ``tvt.small_bmc`` (the 8-entry table, depth 20) and
+``cp.bmc`` (depth 24). Neither is part of ``make formal``. The whole target
+takes about 50 minutes, most of it in ``tvt.small_bmc``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 52 24
+   :widths: 22 52 26
 
-   * - proof
+   * - task
      - planted fault
-     - counterexample
+     - result
    * - ``fifo.d2_prove``
      - ``in_ready`` high at ``DEPTH`` entries
-     - RESULT_1
+     - counterexample, step 3
    * - ``fifo.d3_prove``
      - read pointer wraps to 1
-     - RESULT_2
+     - counterexample, step 5
    * - ``fifo.d4_prove``
      - storage written on ``in_valid`` alone
-     - RESULT_3
+     - counterexample, step 8
    * - ``rr_arb.n3_prove``
      - priority stays on the last winner
-     - RESULT_4
+     - counterexample, step 3
    * - ``rr_arb.n10_prove``
      - fixed priority
-     - RESULT_5
+     - counterexample, step 10
    * - ``spad.ctl_prove``
      - bank open during the read half of a partial write
-     - RESULT_6
+     - counterexample, step 2
    * - ``spad.ctl_prove``
-     - read valid held in the last return stage
-     - RESULT_7
+     - read data returned to the next port
+     - counterexample, step 5
    * - ``spad.b0_prove``
      - merge takes the old byte where the mask is set
-     - RESULT_8
+     - counterexample, step 4
    * - ``spad.b63_prove``
      - merge mask reversed
-     - RESULT_9
+     - counterexample, step 4
    * - ``spad.b0_prove``
      - bank row taken from the wrong line bits
-     - RESULT_10
+     - counterexample, step 2
    * - ``tvt.prove``
      - training write resolves to the committed region
-     - RESULT_11
-   * - ``tvt.prove``
+     - undecided
+   * - ``tvt.small_bmc``
+     - the same fault
+     - counterexample, step 13
+   * - ``tvt.small_bmc``
      - scan skips every entry during a command
-     - RESULT_12
-   * - ``tvt.prove``
-     - commit also flips pinned entries
-     - RESULT_13
-   * - ``tvt.prove``
+     - counterexample, step 16
+   * - ``tvt.small_bmc``
+     - discard flips the dirty entries
+     - counterexample, step 14
+   * - ``tvt.small_bmc``
      - pin takes the committed bits with the dirty ones flipped
-     - RESULT_14
+     - counterexample, step 14
    * - ``cp_seq.prove``
      - wait mask ignored at issue
-     - RESULT_15
+     - counterexample, step 2
    * - ``cp.prove``
      - inference fetch not held during a commit
-     - RESULT_16
+     - undecided
+   * - ``cp.bmc``
+     - the same fault
+     - counterexample, step 15
 
 Concurrent twins
 ----------------
@@ -317,15 +334,19 @@ yet:
   ``bad`` result, the error code of every request, and the answer bounds.
 * ``snr_cp_seq``: the wait mask checked at issue, and no new training op
   while a stopped one waits.
+* Between units: no commit or discard while a training request is open at
+  the table, and no pin while an inference request is open. The table proof
+  assumes this.
 
 What is left out
 ----------------
 
 * The scratchpad is proved at 2 KiB, the smallest size the RTL accepts,
   which still has all 16 banks, both rows of a bank and every port colliding.
-  Larger sizes add only row address bits. The read-back is proved for bytes 0
-  and 63 of a symbolic line. A proof with a symbolic byte did not finish in
-  20 minutes.
+  Larger sizes add row address bits and fold more line address bits into the
+  bank number, and no proof runs at those sizes. The read-back is proved for
+  bytes 0 and 63 of a symbolic line. A proof with a symbolic byte did not
+  finish in 20 minutes.
 * The RAM wrapper is proved in its behavioural form. The ASAP7 macro tiling
   is not part of any proof.
 * The table proof relies on the scan comparing four entries a cycle (the

@@ -1,8 +1,3 @@
-# SymbiYosys proofs. `make run BUILD_DIR=<dir>` runs every task below, two at
-# a time, prints one line per task and fails unless every task passes.
-# `make planted` applies each fault of planted.tsv to a copy of the sources
-# and fails unless the named proof fails on it.
-
 SHELL := bash
 
 BUILD_DIR ?= ../../build/formal
@@ -21,6 +16,7 @@ RESULTS := $(addprefix $(BUILD_DIR)/result/,$(PROOFS))
 
 .PHONY: run planted clean FORCE
 
+# One line per task. Any result but PASS fails the target.
 run:
 	@rm -rf $(BUILD_DIR)/result
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(RESULTS) || true
@@ -38,8 +34,9 @@ $(BUILD_DIR)/result/%: FORCE
 	@./prove.sh $(word 1,$(subst ., ,$*)).sby $(word 2,$(subst ., ,$*)) $(BUILD_DIR)/work > $@ || true
 	@cat $@
 
+# Each fault of planted.tsv must fail its proof. ROWS="3 7" runs some rows.
 planted:
-	@./plant.sh $(BUILD_DIR)/planted
+	@./plant.sh $(BUILD_DIR)/planted $(ROWS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,12 +1,15 @@
 [tasks]
 prove
 cover
+bmc
 
 [options]
 prove: mode prove
 prove: depth 3
 cover: mode cover
 cover: depth 40
+bmc: mode bmc
+bmc: depth 24
 timeout 1200
 
 [engines]
@@ -18,7 +21,9 @@ prep -top snr_cp_prop
 async2sync
 memory_map
 opt -fast
-techmap
+splitcells
+splitnets
+opt_clean
 opt -fast
 
 [files]

@@ -16,7 +16,9 @@ smtbmc yices
 read_slang snr_pkg.sv snr_cp_pkg.sv snr_cp_seq.sv snr_cp_seq_prop.sv --top snr_cp_seq_prop
 prep -top snr_cp_seq_prop
 async2sync
-techmap
+splitcells
+splitnets
+opt_clean
 opt -fast
 
 [files]

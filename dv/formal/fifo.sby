@@ -19,6 +19,8 @@ d2: read_slang -G DEPTH=2 snr_fifo.sv snr_fifo_prop.sv --top snr_fifo_prop
 d3: read_slang -G DEPTH=3 snr_fifo.sv snr_fifo_prop.sv --top snr_fifo_prop
 d4: read_slang -G DEPTH=4 snr_fifo.sv snr_fifo_prop.sv --top snr_fifo_prop
 prep -top snr_fifo_prop
+memory_map
+opt -fast
 
 [files]
 ../../rtl/common/snr_fifo.sv

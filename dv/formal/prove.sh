@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Runs one SymbiYosys task and prints its result line: name, result, bound, time.
-# Usage: prove.sh <file.sby> <task> <work root>
 set -u
 
 sby_file=$1
@@ -10,7 +8,7 @@ name=$(basename "$sby_file" .sby)
 work="$root/${name}_${task}"
 
 mkdir -p "$root"
-( cd "$(dirname "$sby_file")" && sby -f --prefix "$root/$name" "$(basename "$sby_file")" "$task" ) \
+( cd "$(dirname "$sby_file")" && sby -f -d "$work" "$(basename "$sby_file")" "$task" ) \
   > "$root/${name}_${task}.out" 2>&1
 
 # Anything but PASS counts as a failure, including a missing status file.

@@ -3,72 +3,72 @@ module snr_cp_prop
   import snr_pkg::*;
   import snr_cp_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           s_axil_awvalid,
-    input logic      [       AXIL_AW-1:0] s_axil_awaddr,
-    input logic      [               2:0] s_axil_awprot,
-    input logic                           s_axil_wvalid,
-    input logic      [       AXIL_DW-1:0] s_axil_wdata,
-    input logic      [     AXIL_DW/8-1:0] s_axil_wstrb,
-    input logic                           s_axil_bready,
-    input logic                           s_axil_arvalid,
-    input logic      [       AXIL_AW-1:0] s_axil_araddr,
-    input logic      [               2:0] s_axil_arprot,
-    input logic                           s_axil_rready,
-    input logic      [     NUM_UNITS-1:0] unit_op_ready,
-    input logic      [     NUM_UNITS-1:0] unit_rsp_valid,
-    input unit_rsp_t [     NUM_UNITS-1:0] unit_rsp,
-    input logic                           dma_cp_ctl_ready,
-    input logic                           dma_cp_ctl_rsp_valid,
-    input dma_ctl_rsp_t                   dma_cp_ctl_rsp,
-    input logic      [               1:0] dma_cp_wr_pending,
-    input logic      [               1:0] dma_cp_rd_pending,
-    input logic      [               1:0] dma_cp_wr_err,
-    input logic      [               1:0] dma_cp_rd_err,
-    input logic                           tt_cp_prog_done,
-    input tt_prog_status_e                tt_cp_prog_status,
-    input logic      [    TT_ENTRIES-1:0] tt_cp_committed,
-    input logic      [    TT_ENTRIES-1:0] tt_cp_dirty,
-    input logic                           spad_cp_req_ready,
-    input logic                           spad_cp_rsp_valid,
-    input logic      [     LINE_BITS-1:0] spad_cp_rsp_data,
-    input logic      [              63:0] vec_cp_loss,
-    input logic                           vec_cp_loss_sat,
-    input logic      [              63:0] opt_cp_norm,
-    input logic                           opt_cp_norm_sat,
-    input logic      [              23:0] vec_cp_table_status,
-    input logic      [               6:0] busy_events  // statistics inputs
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             s_axil_awvalid,
+    input logic            [   AXIL_AW-1:0] s_axil_awaddr,
+    input logic            [           2:0] s_axil_awprot,
+    input logic                             s_axil_wvalid,
+    input logic            [   AXIL_DW-1:0] s_axil_wdata,
+    input logic            [ AXIL_DW/8-1:0] s_axil_wstrb,
+    input logic                             s_axil_bready,
+    input logic                             s_axil_arvalid,
+    input logic            [   AXIL_AW-1:0] s_axil_araddr,
+    input logic            [           2:0] s_axil_arprot,
+    input logic                             s_axil_rready,
+    input logic            [ NUM_UNITS-1:0] unit_op_ready,
+    input logic            [ NUM_UNITS-1:0] unit_rsp_valid,
+    input unit_rsp_t       [ NUM_UNITS-1:0] unit_rsp,
+    input logic                             dma_cp_ctl_ready,
+    input logic                             dma_cp_ctl_rsp_valid,
+    input dma_ctl_rsp_t                     dma_cp_ctl_rsp,
+    input logic            [           1:0] dma_cp_wr_pending,
+    input logic            [           1:0] dma_cp_rd_pending,
+    input logic            [           1:0] dma_cp_wr_err,
+    input logic            [           1:0] dma_cp_rd_err,
+    input logic                             tt_cp_prog_done,
+    input tt_prog_status_e                  tt_cp_prog_status,
+    input logic            [TT_ENTRIES-1:0] tt_cp_committed,
+    input logic            [TT_ENTRIES-1:0] tt_cp_dirty,
+    input logic                             spad_cp_req_ready,
+    input logic                             spad_cp_rsp_valid,
+    input logic            [ LINE_BITS-1:0] spad_cp_rsp_data,
+    input logic            [          63:0] vec_cp_loss,
+    input logic                             vec_cp_loss_sat,
+    input logic            [          63:0] opt_cp_norm,
+    input logic                             opt_cp_norm_sat,
+    input logic            [          23:0] vec_cp_table_status,
+    input logic            [           6:0] busy_events            // statistics inputs
 );
 
-  logic                                s_axil_awready;
-  logic                                s_axil_wready;
-  logic                                s_axil_bvalid;
-  logic            [              1:0] s_axil_bresp;
-  logic                                s_axil_arready;
-  logic                                s_axil_rvalid;
-  logic            [      AXIL_DW-1:0] s_axil_rdata;
-  logic            [              1:0] s_axil_rresp;
-  logic                                irq;
-  logic            [    NUM_UNITS-1:0] op_valid;
-  unit_op_t                            op                [NUM_UNITS];
-  logic            [    NUM_UNITS-1:0] op_stop;
-  logic                                cp_dma_ctl_valid;
-  dma_ctl_req_t                        cp_dma_ctl;
-  logic            [              1:0] cp_dma_flag_clear;
-  logic                                cp_tt_prog_valid;
-  tt_prog_t                            cp_tt_prog;
-  logic            [       AXI_AW-1:0] cp_tt_ring_base   [2];
-  logic            [       AXI_AW-1:0] cp_tt_ring_bytes  [2];
-  logic                                cp_tt_pin;
-  logic                                cp_tt_commit;
-  logic                                cp_tt_discard;
-  logic                                cp_spad_req_valid;
-  spad_req_t                           cp_spad_req;
-  logic                                cp_unit_train_start;
-  logic            [             31:0] cp_opt_lr;
-  logic            [             31:0] cp_opt_mu;
-  logic            [             31:0] cp_opt_scale;
+  logic                         s_axil_awready;
+  logic                         s_axil_wready;
+  logic                         s_axil_bvalid;
+  logic         [          1:0] s_axil_bresp;
+  logic                         s_axil_arready;
+  logic                         s_axil_rvalid;
+  logic         [  AXIL_DW-1:0] s_axil_rdata;
+  logic         [          1:0] s_axil_rresp;
+  logic                         irq;
+  logic         [NUM_UNITS-1:0] op_valid;
+  unit_op_t                     op                  [NUM_UNITS];
+  logic         [NUM_UNITS-1:0] op_stop;
+  logic                         cp_dma_ctl_valid;
+  dma_ctl_req_t                 cp_dma_ctl;
+  logic         [          1:0] cp_dma_flag_clear;
+  logic                         cp_tt_prog_valid;
+  tt_prog_t                     cp_tt_prog;
+  logic         [   AXI_AW-1:0] cp_tt_ring_base     [        2];
+  logic         [   AXI_AW-1:0] cp_tt_ring_bytes    [        2];
+  logic                         cp_tt_pin;
+  logic                         cp_tt_commit;
+  logic                         cp_tt_discard;
+  logic                         cp_spad_req_valid;
+  spad_req_t                    cp_spad_req;
+  logic                         cp_unit_train_start;
+  logic         [         31:0] cp_opt_lr;
+  logic         [         31:0] cp_opt_mu;
+  logic         [         31:0] cp_opt_scale;
 
   snr_cp u_dut (
       .clk                 (clk),

@@ -3,41 +3,41 @@ module snr_cp_seq_prop
   import snr_pkg::*;
   import snr_cp_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic      [                 1:0]         head_valid,
-    input op_entry_t [                 1:0]         head,
-    input logic      [                 1:0][NUM_ARGS-1:0][31:0] args,
-    input logic      [                 1:0]         issue_en,
-    input logic      [                 1:0]         stop,
-    input logic                                     train_hold,
-    input spad_line_t [                1:0]         win_base,
-    input spad_line_t [                1:0]         win_limit,
-    input logic      [       NUM_UNITS-1:0]         op_ready,
-    input logic      [       NUM_UNITS-1:0]         rsp_valid,
-    input unit_rsp_t [       NUM_UNITS-1:0]         rsp
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic       [          1:0]                     head_valid,
+    input op_entry_t  [          1:0]                     head,
+    input logic       [          1:0][NUM_ARGS-1:0][31:0] args,
+    input logic       [          1:0]                     issue_en,
+    input logic       [          1:0]                     stop,
+    input logic                                           train_hold,
+    input spad_line_t [          1:0]                     win_base,
+    input spad_line_t [          1:0]                     win_limit,
+    input logic       [NUM_UNITS-1:0]                     op_ready,
+    input logic       [NUM_UNITS-1:0]                     rsp_valid,
+    input unit_rsp_t  [NUM_UNITS-1:0]                     rsp
 );
 
-  op_entry_t                                        head_array     [2];
-  logic        [NUM_ARGS-1:0][31:0]                 args_array     [2];
-  spad_line_t                                       win_base_array [2];
-  spad_line_t                                       win_limit_array[2];
-  unit_rsp_t                                        rsp_array      [NUM_UNITS];
-  logic        [1:0]                                head_pop;
-  logic        [1:0]                                quiet;
-  logic                                             parked_any;
-  logic        [1:0]                                err_valid;
-  err_e                                             err_code       [2];
-  logic        [OP_INDEX_W-1:0]                     err_index      [2];
-  logic                                             step_invalid_set;
-  logic        [NUM_UNITS-1:0]                      op_valid;
-  unit_op_t                                         op             [NUM_UNITS];
-  logic        [NUM_UNITS-1:0]                      unit_stop;
-  slot_state_e                                      slot_state     [NUM_UNITS];
-  job_class_e                                       slot_cls       [NUM_UNITS];
-  logic        [NUM_UNITS-1:0]                      slot_parked;
-  logic        [NUM_UNITS-1:0][SB_CNT_W-1:0]        issued         [2];
-  logic        [NUM_UNITS-1:0][SB_CNT_W-1:0]        completed      [2];
+  op_entry_t                                  head_array       [        2];
+  logic        [  NUM_ARGS-1:0][        31:0] args_array       [        2];
+  spad_line_t                                 win_base_array   [        2];
+  spad_line_t                                 win_limit_array  [        2];
+  unit_rsp_t                                  rsp_array        [NUM_UNITS];
+  logic        [           1:0]               head_pop;
+  logic        [           1:0]               quiet;
+  logic                                       parked_any;
+  logic        [           1:0]               err_valid;
+  err_e                                       err_code         [        2];
+  logic        [OP_INDEX_W-1:0]               err_index        [        2];
+  logic                                       step_invalid_set;
+  logic        [ NUM_UNITS-1:0]               op_valid;
+  unit_op_t                                   op               [NUM_UNITS];
+  logic        [ NUM_UNITS-1:0]               unit_stop;
+  slot_state_e                                slot_state       [NUM_UNITS];
+  job_class_e                                 slot_cls         [NUM_UNITS];
+  logic        [ NUM_UNITS-1:0]               slot_parked;
+  logic        [ NUM_UNITS-1:0][SB_CNT_W-1:0] issued           [        2];
+  logic        [ NUM_UNITS-1:0][SB_CNT_W-1:0] completed        [        2];
 
   for (genvar c = 0; c < 2; c++) begin : g_class_in
     assign head_array[c]      = head[c];
@@ -107,9 +107,9 @@ module snr_cp_seq_prop
   // ports: a slot that leaves idle takes one op of its owner's class, and a
   // response gives it back. The counters see a slot leave idle one cycle
   // after its issue, so the count of that cycle is added in.
-  logic [1:0][NUM_UNITS-1:0][1:0] held_q;
-  logic [1:0][NUM_UNITS-1:0][1:0] held;
-  logic [NUM_UNITS-1:0]           slot_take;
+  logic [          1:0][NUM_UNITS-1:0][1:0] held_q;
+  logic [          1:0][NUM_UNITS-1:0][1:0] held;
+  logic [NUM_UNITS-1:0]                     slot_take;
 
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_held
     logic slot_idle_q;

@@ -9,7 +9,7 @@ module snr_fifo_prop #(
     input logic             in_valid,
     input logic [WIDTH-1:0] in_data,
     input logic             out_ready,
-    input logic             pick  // follow the element pushed in this cycle
+    input logic             pick        // follow the element pushed in this cycle
 );
 
   logic               in_ready;

@@ -1,20 +1,18 @@
-// Formal wrapper for snr_spad: read timing, bank exclusion, the partial-write lock and read-back of one line.
+// Formal wrapper for snr_spad with one watched line byte.
 module snr_spad_prop
   import snr_pkg::*;
 #(
-    parameter  int unsigned SPAD_BYTES = 2048,
-    parameter  bit          DATA       = 1'b1,  // also check read data of the watched byte
-    parameter  int          WATCH_BYTE = -1,    // fixed byte of the line, or -1 for any byte
-    localparam int unsigned LINES      = SPAD_BYTES / LINE_BYTES,
-    localparam int unsigned ADDR_W     = $clog2(LINES),
-    localparam int unsigned BYTE_W     = $clog2(LINE_BYTES)
+    parameter int unsigned SPAD_BYTES = 2048,
+    parameter bit DATA = 1'b1,  // also check read data of the watched byte
+    parameter int unsigned WATCH_BYTE = 0,
+    localparam int unsigned LINES = SPAD_BYTES / LINE_BYTES,
+    localparam int unsigned ADDR_W = $clog2(LINES)
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic      [SPAD_PORTS-1:0]       req_valid,
-    input spad_req_t [SPAD_PORTS-1:0]       req,
-    input logic      [    ADDR_W-1:0]       watch_line,  // held for the whole run
-    input logic      [    BYTE_W-1:0]       watch_byte   // held for the whole run
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic      [SPAD_PORTS-1:0] req_valid,
+    input spad_req_t [SPAD_PORTS-1:0] req,
+    input logic      [    ADDR_W-1:0] watch_line  // held for the whole run
 );
 
   localparam logic [SPAD_PORTS-1:0] READ_PORTS =
@@ -59,20 +57,15 @@ module snr_spad_prop
     end
   end
 
-  // The watched location is chosen once, before the first cycle.
+  // The watched line is chosen once, before the first cycle.
   logic [ADDR_W-1:0] watch_line_q;
-  logic [BYTE_W-1:0] watch_byte_q;
 
   always_ff @(posedge clk) begin
     watch_line_q <= watch_line;
-    watch_byte_q <= watch_byte;
   end
 
   always_comb begin
-    if (started_q) begin
-      assume (watch_line == watch_line_q);
-      assume (watch_byte == watch_byte_q);
-    end
+    if (started_q) assume (watch_line == watch_line_q);
   end
 
   // BANK OF A LINE
@@ -148,9 +141,9 @@ module snr_spad_prop
   end
 
   // READ-BACK OF THE WATCHED BYTE
-  logic [BYTE_W-1:0] byte_sel;
-
-  assign byte_sel = (WATCH_BYTE < 0) ? watch_byte : BYTE_W'(WATCH_BYTE);
+  // The byte is a parameter because a symbolic byte keeps all 512 data bits
+  // of every stage in the proof.
+  localparam int unsigned BYTE_SEL = WATCH_BYTE;
 
   if (DATA) begin : g_data
     logic [SPAD_PORTS-1:0] watch_write;
@@ -166,11 +159,11 @@ module snr_spad_prop
       write_byte = '0;
       for (int p = 0; p < SPAD_PORTS; p++) begin
         watch_write[p] = accept[p] && req[p].write &&
-            (req[p].line[ADDR_W-1:0] == watch_line) && req[p].mask[byte_sel];
+            (req[p].line[ADDR_W-1:0] == watch_line) && req[p].mask[BYTE_SEL];
         watch_read[p] = accept_read[p] && (req[p].line[ADDR_W-1:0] == watch_line);
         if (watch_write[p]) begin
           write_hit  = 1'b1;
-          write_byte = req[p].data[byte_sel*8+:8];
+          write_byte = req[p].data[BYTE_SEL*8+:8];
         end
       end
     end
@@ -209,7 +202,7 @@ module snr_spad_prop
 
         always_comb begin
           if (rst_n && expect_q[SPAD_RD_LAT-1]) begin
-            assert (rsp_data[p][byte_sel*8+:8] == expect_value_q[SPAD_RD_LAT-1]);
+            assert (rsp_data[p][BYTE_SEL*8+:8] == expect_value_q[SPAD_RD_LAT-1]);
           end
         end
       end
@@ -228,34 +221,36 @@ module snr_spad_prop
       logic [7:0] ram_byte;
       logic       acc_on_watch;
 
-      assign ram_byte = u_dut.g_bank[b].u_bank.u_ram.g_flop.mem[watch_row][byte_sel*8+:8];
+      assign ram_byte = u_dut.g_bank[b].u_bank.u_ram.g_flop.mem[watch_row][BYTE_SEL*8+:8];
       assign acc_on_watch = u_dut.g_bank[b].u_bank.acc_valid_q &&
           u_dut.g_bank[b].u_bank.acc_write_q && (u_dut.g_bank[b].u_bank.acc_row_q == watch_row);
 
       always_comb begin
         // Reset leaves the RAM alone, so this one holds in reset as well.
-        if ((bank_of(SPAD_LINE_W'(watch_line)) == SPAD_BANK_W'(b)) && known_q && (landing_q == '0)) begin
+        if ((bank_of(
+                SPAD_LINE_W'(watch_line)
+            ) == SPAD_BANK_W'(b)) && known_q && (landing_q == '0)) begin
           assert (ram_byte == value_q);
         end
         if (rst_n && (bank_of(SPAD_LINE_W'(watch_line)) == SPAD_BANK_W'(b))) begin
           // a write on its way to the watched byte is the one last taken
           if (acc_on_watch && (u_dut.g_bank[b].u_bank.acc_full_q ||
-                               u_dut.g_bank[b].u_bank.acc_mask_q[byte_sel])) begin
+                               u_dut.g_bank[b].u_bank.acc_mask_q[BYTE_SEL])) begin
             assert (known_q && (landing_q != '0));
-            assert (u_dut.g_bank[b].u_bank.acc_data_q[byte_sel*8+:8] == value_q);
+            assert (u_dut.g_bank[b].u_bank.acc_data_q[BYTE_SEL*8+:8] == value_q);
           end
           if (landing_q[0]) begin
             assert (acc_on_watch && (u_dut.g_bank[b].u_bank.acc_full_q ||
-                                     u_dut.g_bank[b].u_bank.acc_mask_q[byte_sel]));
+                                     u_dut.g_bank[b].u_bank.acc_mask_q[BYTE_SEL]));
           end
           if (landing_q == 2'b10) begin
             assert ((ram_byte == value_q) ||
                     (acc_on_watch && u_dut.g_bank[b].u_bank.acc_merge_q &&
-                     u_dut.g_bank[b].u_bank.acc_mask_q[byte_sel]));
+                     u_dut.g_bank[b].u_bank.acc_mask_q[BYTE_SEL]));
           end
           // the merge writes back what the read half of the partial write saw
           if (acc_on_watch && u_dut.g_bank[b].u_bank.acc_merge_q) begin
-            assert (u_dut.g_bank[b].u_bank.ram_rdata[byte_sel*8+:8] == ram_byte);
+            assert (u_dut.g_bank[b].u_bank.ram_rdata[BYTE_SEL*8+:8] == ram_byte);
           end
         end
       end

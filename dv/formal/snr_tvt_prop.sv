@@ -8,14 +8,14 @@ module snr_tvt_prop
     input logic                         rst_n,
     input logic                         prog_valid,
     input tt_prog_t                     prog,
-    input logic     [1:0][AXI_AW-1:0]   ring_base,
-    input logic     [1:0][AXI_AW-1:0]   ring_bytes,
+    input logic     [1:0][  AXI_AW-1:0] ring_base,
+    input logic     [1:0][  AXI_AW-1:0] ring_bytes,
     input logic                         pin,
     input logic                         commit,
     input logic                         discard,
     input logic                         req_valid,
     input tt_req_t                      req,
-    input logic     [1:0][TT_IDX_W-1:0] watch  // two entries, held for the whole run
+    input logic     [1:0][TT_IDX_W-1:0] watch        // two entries, held for the whole run
 );
 
   localparam logic [END_W-1:0] ADDR_SPACE = END_W'(1) << AXI_AW;
@@ -27,15 +27,15 @@ module snr_tvt_prop
   localparam int unsigned REQ_BOUND = SCAN_CYCLES + 1;
   localparam int unsigned PROG_BOUND = 2 * SCAN_CYCLES + 4;
 
-  logic                         prog_done;
-  tt_prog_status_e              prog_status;
-  logic            [AXI_AW-1:0] ring_base_array [2];
-  logic            [AXI_AW-1:0] ring_bytes_array[2];
+  logic                             prog_done;
+  tt_prog_status_e                  prog_status;
+  logic            [    AXI_AW-1:0] ring_base_array [2];
+  logic            [    AXI_AW-1:0] ring_bytes_array[2];
   logic            [TT_ENTRIES-1:0] committed;
   logic            [TT_ENTRIES-1:0] dirty;
-  logic                         req_ready;
-  logic                         rsp_valid;
-  tt_rsp_t                      rsp;
+  logic                             req_ready;
+  logic                             rsp_valid;
+  tt_rsp_t                          rsp;
 
   assign ring_base_array[0]  = ring_base[0];
   assign ring_base_array[1]  = ring_base[1];
@@ -70,18 +70,21 @@ module snr_tvt_prop
   endfunction
 
   function automatic logic [END_W-1:0] region_end(input logic [AXI_AW-1:0] base,
-                                                   input logic [AXI_AW-1:0] size);
+                                                  input logic [AXI_AW-1:0] size);
     return END_W'(base) + END_W'(size);
   endfunction
 
   function automatic logic prog_bad(input tt_prog_t p);
-    logic versioned;
+    logic             versioned;
+    logic [END_W-1:0] end0;
+    logic [END_W-1:0] end1;
     versioned = (p.kind == TT_KIND_VERSIONED);
+    end0 = region_end(p.base0, p.size);
+    end1 = region_end(p.base1, p.size);
     return (p.kind == tt_kind_e'(2'd3)) ||
         ((p.kind != TT_KIND_INVALID) &&
          ((p.base0[5:0] != '0) || (p.size == '0) || (p.size[5:0] != '0) ||
-          (region_end(p.base0, p.size) > ADDR_SPACE) ||
-          (versioned && ((p.base1[5:0] != '0) || (region_end(p.base1, p.size) > ADDR_SPACE)))));
+          (end0 > ADDR_SPACE) || (versioned && ((p.base1[5:0] != '0) || (end1 > ADDR_SPACE)))));
   endfunction
 
   // ENVIRONMENT
@@ -210,9 +213,24 @@ module snr_tvt_prop
   end
 
   // PROGRAMMING
-  logic prog_versioned;
+  logic                        prog_versioned;
+  logic [END_W-1:0]            prog_lo0;
+  logic [END_W-1:0]            prog_hi0;
+  logic [END_W-1:0]            prog_lo1;
+  logic [END_W-1:0]            prog_hi1;
+  logic [      1:0][END_W-1:0] ring_lo;
+  logic [      1:0][END_W-1:0] ring_hi;
 
   assign prog_versioned = (prog_seen_q.kind == TT_KIND_VERSIONED);
+  assign prog_lo0 = END_W'(prog_seen_q.base0);
+  assign prog_hi0 = region_end(prog_seen_q.base0, prog_seen_q.size);
+  assign prog_lo1 = END_W'(prog_seen_q.base1);
+  assign prog_hi1 = region_end(prog_seen_q.base1, prog_seen_q.size);
+
+  for (genvar r = 0; r < 2; r++) begin : g_ring
+    assign ring_lo[r] = END_W'(ring_base[r]);
+    assign ring_hi[r] = region_end(ring_base[r], ring_bytes[r]);
+  end
 
   always_comb begin
     if (rst_n) begin
@@ -226,12 +244,8 @@ module snr_tvt_prop
       if (prog_ok && (prog_seen_q.kind != TT_KIND_INVALID)) begin
         for (int r = 0; r < 2; r++) begin
           if (ring_bytes[r] != '0) begin
-            assert (!overlap(END_W'(prog_seen_q.base0), region_end(prog_seen_q.base0, prog_seen_q.size),
-                             END_W'(ring_base[r]), region_end(ring_base[r], ring_bytes[r])));
-            if (prog_versioned) begin
-              assert (!overlap(END_W'(prog_seen_q.base1), region_end(prog_seen_q.base1, prog_seen_q.size),
-                               END_W'(ring_base[r]), region_end(ring_base[r], ring_bytes[r])));
-            end
+            assert (!overlap(prog_lo0, prog_hi0, ring_lo[r], ring_hi[r]));
+            if (prog_versioned) assert (!overlap(prog_lo1, prog_hi1, ring_lo[r], ring_hi[r]));
           end
         end
       end
@@ -300,9 +314,9 @@ module snr_tvt_prop
 
   assign train_write_ok = rsp_valid && !req_seen_q.absolute && (req_seen_q.cls == CLS_TRAIN) &&
       req_seen_q.write && (rsp.err == ERR_NONE);
-  assign prog_mask  = prog_ok ? (TT_ENTRIES'(1) << prog_seen_q.index) : '0;
+  assign prog_mask = prog_ok ? (TT_ENTRIES'(1) << prog_seen_q.index) : '0;
   assign write_mask = train_write_ok ? (TT_ENTRIES'(1) << req_seen_q.entry) : '0;
-  assign flipped    = (committed ^ committed_prev_q) & ~prog_mask;
+  assign flipped = (committed ^ committed_prev_q) & ~prog_mask;
 
   always_comb begin
     if (rst_n) begin
@@ -323,7 +337,7 @@ module snr_tvt_prop
 
   // RESOLUTION OF THE FIRST WATCHED ENTRY
   logic              rsp_watched;
-  logic [END_W-1:0]  req_end;
+  logic [ END_W-1:0] req_end;
   err_e              expect_err;
   logic              want_region1;
   logic [AXI_AW-1:0] expect_addr;
@@ -371,9 +385,11 @@ module snr_tvt_prop
         assert (rsp.addr == '0);
         if (req_seen_q.write) begin
           assert (rsp.err == ERR_BAD_OP);
-        end else if (versioned[0] &&
-                     (overlap(END_W'(req_seen_q.offset), req_end, lo0[0], hi0[0]) ||
-                      overlap(END_W'(req_seen_q.offset), req_end, lo1[0], hi1[0]))) begin
+        end else if (versioned[0] && (overlap(
+                END_W'(req_seen_q.offset), req_end, lo0[0], hi0[0]
+            ) || overlap(
+                END_W'(req_seen_q.offset), req_end, lo1[0], hi1[0]
+            ))) begin
           assert (rsp.err == ERR_ABS_READ);
         end
       end
@@ -428,14 +444,14 @@ module snr_tvt_prop
 
       // the probes hold the command or the request being checked
       if ((state == 3'd2) || prog_scan) begin
-        assert (u_dut.probe_lo_q[0] == END_W'(prog_seen_q.base0));
-        assert (u_dut.probe_hi_q[0] == region_end(prog_seen_q.base0, prog_seen_q.size));
-        assert (u_dut.probe_lo_q[1] == END_W'(prog_seen_q.base1));
-        assert (u_dut.probe_hi_q[1] == region_end(prog_seen_q.base1, prog_seen_q.size));
+        assert (u_dut.probe_lo_q[0] == prog_lo0);
+        assert (u_dut.probe_hi_q[0] == prog_hi0);
+        assert (u_dut.probe_lo_q[1] == prog_lo1);
+        assert (u_dut.probe_hi_q[1] == prog_hi1);
         assert (u_dut.probe_en_q == {prog_versioned, 1'b1});
         for (int r = 0; r < 2; r++) begin
-          assert (u_dut.ring_lo_q[r] == END_W'(ring_base[r]));
-          assert (u_dut.ring_hi_q[r] == region_end(ring_base[r], ring_bytes[r]));
+          assert (u_dut.ring_lo_q[r] == ring_lo[r]);
+          assert (u_dut.ring_hi_q[r] == ring_hi[r]);
           assert (u_dut.ring_en_q[r] == (ring_bytes[r] != '0));
         end
         assert (u_dut.bad_q == ((prog_seen_q.kind == tt_kind_e'(2'd3)) ||

@@ -1,7 +1,7 @@
 [tasks]
 ctl_prove ctl prove
-b0_prove b0 data prove
-b63_prove b63 data prove
+b0_prove b0 data proof prove
+b63_prove b63 data proof prove
 cover data
 
 [options]
@@ -14,7 +14,7 @@ timeout 1200
 [engines]
 ctl: smtbmc yices
 b0: smtbmc yices
-b63: smtbmc boolector
+b63: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -26,7 +26,10 @@ prep -top snr_spad_prop
 data: async2sync
 data: memory_map
 data: opt -fast
-data: techmap
+proof: splitcells
+proof: splitnets
+proof: opt_clean
+cover: techmap
 data: opt -fast
 
 [files]
