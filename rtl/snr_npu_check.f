@@ -3,6 +3,7 @@ check/snr_ram_sp_chk.sv
 check/snr_fifo_chk.sv
 check/snr_rr_arb_chk.sv
 check/snr_spad_chk.sv
+check/snr_spad_fence_chk.sv
 check/snr_opt_chk.sv
 check/snr_cp_chk.sv
 check/snr_dma_chk.sv

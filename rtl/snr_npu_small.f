@@ -10,8 +10,10 @@ common/snr_reset_sync.sv
 common/snr_ram_sp.sv
 common/snr_fifo.sv
 common/snr_rr_arb.sv
+spad/snr_spad_slice.sv
 spad/snr_spad_bank.sv
 spad/snr_spad.sv
+spad/snr_spad_fence.sv
 opt/snr_opt_mul.sv
 opt/snr_opt_lane.sv
 opt/snr_opt_out.sv

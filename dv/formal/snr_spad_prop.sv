@@ -6,7 +6,8 @@ module snr_spad_prop
     parameter bit DATA = 1'b1,  // also check read data of the watched byte
     parameter int unsigned WATCH_BYTE = 0,
     localparam int unsigned LINES = SPAD_BYTES / LINE_BYTES,
-    localparam int unsigned ADDR_W = $clog2(LINES)
+    localparam int unsigned ADDR_W = $clog2(LINES),
+    localparam int unsigned BANK_LAT = SPAD_RD_LAT - 1  // grant to read data
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -25,6 +26,7 @@ module snr_spad_prop
   logic      [SPAD_PORTS-1:0] ready;
   logic      [SPAD_PORTS-1:0] rsp_valid;
   logic      [ LINE_BITS-1:0] rsp_data  [SPAD_PORTS];
+  logic      [SPAD_PORTS-1:0] idle;
 
   for (genvar p = 0; p < SPAD_PORTS; p++) begin : g_req
     assign req_array[p] = req[p];
@@ -39,7 +41,8 @@ module snr_spad_prop
       .spad_port_req_ready(ready),
       .port_spad_req      (req_array),
       .spad_port_rsp_valid(rsp_valid),
-      .spad_port_rsp_data (rsp_data)
+      .spad_port_rsp_data (rsp_data),
+      .spad_port_req_idle (idle)
   );
 
   // ENVIRONMENT
@@ -82,34 +85,116 @@ module snr_spad_prop
     return bank;
   endfunction
 
-  logic [SPAD_PORTS-1:0] accept;
-  logic [SPAD_PORTS-1:0] accept_read;
-  logic [SPAD_PORTS-1:0] accept_partial;
+  // PORT SIDE AND BANK SIDE
+  // A request is accepted at the port into its slice and later taken from
+  // the slice head by a bank. The bank-side properties below are stated on
+  // the take, and the slice properties tie every take to an accepted request.
+  logic      [SPAD_PORTS-1:0] accept;
+  logic      [SPAD_PORTS-1:0] take;
+  spad_req_t                  head      [SPAD_PORTS];
+  logic      [SPAD_PORTS-1:0] take_read;
+  logic      [SPAD_PORTS-1:0] take_partial;
 
   for (genvar p = 0; p < SPAD_PORTS; p++) begin : g_accept
-    assign accept[p]         = req_valid[p] && ready[p];
-    assign accept_read[p]    = accept[p] && !req[p].write;
-    assign accept_partial[p] = accept[p] && req[p].write && !(&req[p].mask);
+    assign accept[p]       = req_valid[p] && ready[p];
+    assign take[p]         = u_dut.head_take[p];
+    assign head[p]         = u_dut.head_req[p];
+    assign take_read[p]    = take[p] && !head[p].write;
+    assign take_partial[p] = take[p] && head[p].write && !(&head[p].mask);
+  end
+
+  // REQUEST SLICES
+  // A reference queue per port holds what was accepted and not yet taken.
+  // The slice must present exactly its oldest entry, hold at most two, and
+  // keep ready low when full or in reset.
+  localparam int unsigned BYTE_SEL = WATCH_BYTE;
+
+  for (genvar p = 0; p < SPAD_PORTS; p++) begin : g_slice
+    logic [             1:0] count_q;
+    logic [SPAD_LINE_W-1:0] line_q [2];
+    logic [ LINE_BYTES-1:0] mask_q [2];
+    logic [             7:0] byte_q [2];
+    logic [             1:0] after_take;
+
+    assign after_take = count_q - 2'(take[p]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q <= '0;
+      end else begin
+        count_q <= after_take + 2'(accept[p]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (take[p]) begin
+        line_q[0] <= line_q[1];
+        mask_q[0] <= mask_q[1];
+        byte_q[0] <= byte_q[1];
+      end
+      if (accept[p]) begin
+        line_q[after_take[0]] <= req[p].line;
+        mask_q[after_take[0]] <= req[p].mask;
+        byte_q[after_take[0]] <= req[p].data[BYTE_SEL*8+:8];
+      end
+    end
+
+    always_comb begin
+      if (!rst_n) begin
+        assert (!ready[p]);
+      end else begin
+        assert (count_q <= 2'd2);
+        assert (!ready[p] || (count_q != 2'd2));
+        assert (u_dut.head_valid[p] == (count_q != '0));
+        assert (idle[p] == (count_q == '0));
+        assert (!take[p] || (count_q != '0));
+        if (count_q != '0) begin
+          assert (head[p].line == line_q[0]);
+          assert (head[p].write == !READ_PORTS[p]);
+          if (!READ_PORTS[p]) begin
+            assert (head[p].mask == mask_q[0]);
+            if (DATA) assert (head[p].data[BYTE_SEL*8+:8] == byte_q[0]);
+          end
+        end
+        if (count_q == 2'd2) begin
+          assert (u_dut.g_port[p].u_slice.tail_addr_q.line == line_q[1]);
+        end
+      end
+    end
+
+    if (!READ_PORTS[p]) begin : g_write
+      always_comb begin
+        if (rst_n && (count_q == 2'd2)) begin
+          assert (u_dut.g_port[p].u_slice.g_write.tail_payload_q.mask == mask_q[1]);
+          if (DATA) begin
+            assert (u_dut.g_port[p].u_slice.g_write.tail_payload_q.data[BYTE_SEL*8+:8] == byte_q[1]);
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) cover (count_q == 2'd2 && take[p] && accept[p]);
+    end
   end
 
   // READ TIMING
-  // Every accepted read answers exactly SPAD_RD_LAT cycles later on its own
-  // port and nothing else answers, so each port also sees its reads in order.
+  // Every taken read answers exactly BANK_LAT cycles later on its own port
+  // and nothing else answers, so each port also sees its reads in order.
   for (genvar p = 0; p < SPAD_PORTS; p++) begin : g_timing
-    logic [SPAD_RD_LAT-1:0] reads_q;  // accepted reads, newest in bit 0
+    logic [BANK_LAT-1:0] reads_q;  // taken reads, newest in bit 0
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         reads_q <= '0;
       end else begin
-        reads_q <= {reads_q[SPAD_RD_LAT-2:0], accept_read[p]};
+        reads_q <= {reads_q[BANK_LAT-2:0], take_read[p]};
       end
     end
 
     always_comb begin
       if (rst_n) begin
-        assert (!ready[p] || req_valid[p]);
-        assert (rsp_valid[p] == (READ_PORTS[p] && reads_q[SPAD_RD_LAT-1]));
+        assert (rsp_valid[p] == (READ_PORTS[p] && reads_q[BANK_LAT-1]));
       end
     end
   end
@@ -120,14 +205,14 @@ module snr_spad_prop
     logic                  locked_q;  // a partial write was taken last cycle
 
     for (genvar p = 0; p < SPAD_PORTS; p++) begin : g_port
-      assign bank_accept[p] = accept[p] && (bank_of(req[p].line) == SPAD_BANK_W'(b));
+      assign bank_accept[p] = take[p] && (bank_of(head[p].line) == SPAD_BANK_W'(b));
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         locked_q <= 1'b0;
       end else begin
-        locked_q <= (bank_accept & accept_partial) != '0;
+        locked_q <= (bank_accept & take_partial) != '0;
       end
     end
 
@@ -135,15 +220,14 @@ module snr_spad_prop
       if (rst_n) begin
         assert ((bank_accept & (bank_accept - 1'b1)) == '0);
         if (locked_q) assert (bank_accept == '0);
-        cover (locked_q && (bank_accept == '0) && (req_valid != '0));
+        cover (locked_q && (bank_accept == '0) && (u_dut.head_valid != '0));
       end
     end
   end
 
   // READ-BACK OF THE WATCHED BYTE
   // The byte is a parameter because a symbolic byte keeps all 512 data bits
-  // of every stage in the proof.
-  localparam int unsigned BYTE_SEL = WATCH_BYTE;
+  // of every stage in the proof. Order is set where a bank takes a request.
 
   if (DATA) begin : g_data
     logic [SPAD_PORTS-1:0] watch_write;
@@ -158,12 +242,12 @@ module snr_spad_prop
       write_hit  = 1'b0;
       write_byte = '0;
       for (int p = 0; p < SPAD_PORTS; p++) begin
-        watch_write[p] = accept[p] && req[p].write &&
-            (req[p].line[ADDR_W-1:0] == watch_line) && req[p].mask[BYTE_SEL];
-        watch_read[p] = accept_read[p] && (req[p].line[ADDR_W-1:0] == watch_line);
+        watch_write[p] = take[p] && head[p].write &&
+            (head[p].line[ADDR_W-1:0] == watch_line) && head[p].mask[BYTE_SEL];
+        watch_read[p] = take_read[p] && (head[p].line[ADDR_W-1:0] == watch_line);
         if (watch_write[p]) begin
           write_hit  = 1'b1;
-          write_byte = req[p].data[BYTE_SEL*8+:8];
+          write_byte = head[p].data[BYTE_SEL*8+:8];
         end
       end
     end
@@ -185,24 +269,24 @@ module snr_spad_prop
 
     for (genvar p = 0; p < SPAD_PORTS; p++) begin : g_port
       if (READ_PORTS[p]) begin : g_read
-        logic [SPAD_RD_LAT-1:0]      expect_q;
-        logic [SPAD_RD_LAT-1:0][7:0] expect_value_q;
+        logic [BANK_LAT-1:0]      expect_q;
+        logic [BANK_LAT-1:0][7:0] expect_value_q;
 
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             expect_q <= '0;
           end else begin
-            expect_q <= {expect_q[SPAD_RD_LAT-2:0], watch_read[p] && known_q};
+            expect_q <= {expect_q[BANK_LAT-2:0], watch_read[p] && known_q};
           end
         end
 
         always_ff @(posedge clk) begin
-          expect_value_q <= {expect_value_q[SPAD_RD_LAT-2:0], value_q};
+          expect_value_q <= {expect_value_q[BANK_LAT-2:0], value_q};
         end
 
         always_comb begin
-          if (rst_n && expect_q[SPAD_RD_LAT-1]) begin
-            assert (rsp_data[p][BYTE_SEL*8+:8] == expect_value_q[SPAD_RD_LAT-1]);
+          if (rst_n && expect_q[BANK_LAT-1]) begin
+            assert (rsp_data[p][BYTE_SEL*8+:8] == expect_value_q[BANK_LAT-1]);
           end
         end
       end
@@ -259,7 +343,7 @@ module snr_spad_prop
     always_comb begin
       if (rst_n) begin
         cover (known_q && watch_read[SPAD_PORT_CP_R] && (landing_q != '0));
-        cover (g_port[SPAD_PORT_STG_A].g_read.expect_q[SPAD_RD_LAT-1] &&
+        cover (g_port[SPAD_PORT_STG_A].g_read.expect_q[BANK_LAT-1] &&
                rsp_valid[SPAD_PORT_STG_B]);
       end
     end

@@ -92,7 +92,12 @@ module snr_cover
     input logic               tidx_below,
     input logic               tidx_above,
     input logic        [ 1:0] tidx_policy,
-    input logic               vec_loss_sat
+    input logic               vec_loss_sat,
+
+    // SCRATCHPAD AND UNIT CONCURRENCY
+    input logic [ SPAD_PORTS-1:0] spad_head_valid,
+    input logic [SPAD_BANK_W-1:0] spad_head_bank [SPAD_PORTS],
+    input logic [  NUM_UNITS-1:0] unit_busy
 );
 
   localparam int unsigned K_LOG2 = $clog2(ARRAY);
@@ -299,6 +304,123 @@ module snr_cover
   c_infer_load_over_stopped_train :
   cover property (vec_load_begin && (vec_load_class == CLS_INFER) && seq_parked[UNIT_VEC]);
 
+  // SCRATCHPAD BANK CONFLICTS
+  // Two slice heads that wait for the same bank in the same cycle, for
+  // every pair of ports.
+  function automatic logic bank_conflict(input spad_port_e first, input spad_port_e second);
+    return spad_head_valid[first] && spad_head_valid[second] &&
+        (spad_head_bank[first] == spad_head_bank[second]);
+  endfunction
+
+  c_conflict_stg_a_stg_b :
+  cover property (bank_conflict(SPAD_PORT_STG_A, SPAD_PORT_STG_B));
+  c_conflict_stg_a_arr_w :
+  cover property (bank_conflict(SPAD_PORT_STG_A, SPAD_PORT_ARR_W));
+  c_conflict_stg_a_vec_r :
+  cover property (bank_conflict(SPAD_PORT_STG_A, SPAD_PORT_VEC_R));
+  c_conflict_stg_a_vec_w :
+  cover property (bank_conflict(SPAD_PORT_STG_A, SPAD_PORT_VEC_W));
+  c_conflict_stg_a_opt_r :
+  cover property (bank_conflict(SPAD_PORT_STG_A, SPAD_PORT_OPT_R));
+  c_conflict_stg_a_opt_w :
+  cover property (bank_conflict(SPAD_PORT_STG_A, SPAD_PORT_OPT_W));
+  c_conflict_stg_a_dma_r :
+  cover property (bank_conflict(SPAD_PORT_STG_A, SPAD_PORT_DMA_R));
+  c_conflict_stg_a_dma_w :
+  cover property (bank_conflict(SPAD_PORT_STG_A, SPAD_PORT_DMA_W));
+  c_conflict_stg_a_cp_r :
+  cover property (bank_conflict(SPAD_PORT_STG_A, SPAD_PORT_CP_R));
+  c_conflict_stg_b_arr_w :
+  cover property (bank_conflict(SPAD_PORT_STG_B, SPAD_PORT_ARR_W));
+  c_conflict_stg_b_vec_r :
+  cover property (bank_conflict(SPAD_PORT_STG_B, SPAD_PORT_VEC_R));
+  c_conflict_stg_b_vec_w :
+  cover property (bank_conflict(SPAD_PORT_STG_B, SPAD_PORT_VEC_W));
+  c_conflict_stg_b_opt_r :
+  cover property (bank_conflict(SPAD_PORT_STG_B, SPAD_PORT_OPT_R));
+  c_conflict_stg_b_opt_w :
+  cover property (bank_conflict(SPAD_PORT_STG_B, SPAD_PORT_OPT_W));
+  c_conflict_stg_b_dma_r :
+  cover property (bank_conflict(SPAD_PORT_STG_B, SPAD_PORT_DMA_R));
+  c_conflict_stg_b_dma_w :
+  cover property (bank_conflict(SPAD_PORT_STG_B, SPAD_PORT_DMA_W));
+  c_conflict_stg_b_cp_r :
+  cover property (bank_conflict(SPAD_PORT_STG_B, SPAD_PORT_CP_R));
+  c_conflict_arr_w_vec_r :
+  cover property (bank_conflict(SPAD_PORT_ARR_W, SPAD_PORT_VEC_R));
+  c_conflict_arr_w_vec_w :
+  cover property (bank_conflict(SPAD_PORT_ARR_W, SPAD_PORT_VEC_W));
+  c_conflict_arr_w_opt_r :
+  cover property (bank_conflict(SPAD_PORT_ARR_W, SPAD_PORT_OPT_R));
+  c_conflict_arr_w_opt_w :
+  cover property (bank_conflict(SPAD_PORT_ARR_W, SPAD_PORT_OPT_W));
+  c_conflict_arr_w_dma_r :
+  cover property (bank_conflict(SPAD_PORT_ARR_W, SPAD_PORT_DMA_R));
+  c_conflict_arr_w_dma_w :
+  cover property (bank_conflict(SPAD_PORT_ARR_W, SPAD_PORT_DMA_W));
+  c_conflict_arr_w_cp_r :
+  cover property (bank_conflict(SPAD_PORT_ARR_W, SPAD_PORT_CP_R));
+  c_conflict_vec_r_vec_w :
+  cover property (bank_conflict(SPAD_PORT_VEC_R, SPAD_PORT_VEC_W));
+  c_conflict_vec_r_opt_r :
+  cover property (bank_conflict(SPAD_PORT_VEC_R, SPAD_PORT_OPT_R));
+  c_conflict_vec_r_opt_w :
+  cover property (bank_conflict(SPAD_PORT_VEC_R, SPAD_PORT_OPT_W));
+  c_conflict_vec_r_dma_r :
+  cover property (bank_conflict(SPAD_PORT_VEC_R, SPAD_PORT_DMA_R));
+  c_conflict_vec_r_dma_w :
+  cover property (bank_conflict(SPAD_PORT_VEC_R, SPAD_PORT_DMA_W));
+  c_conflict_vec_r_cp_r :
+  cover property (bank_conflict(SPAD_PORT_VEC_R, SPAD_PORT_CP_R));
+  c_conflict_vec_w_opt_r :
+  cover property (bank_conflict(SPAD_PORT_VEC_W, SPAD_PORT_OPT_R));
+  c_conflict_vec_w_opt_w :
+  cover property (bank_conflict(SPAD_PORT_VEC_W, SPAD_PORT_OPT_W));
+  c_conflict_vec_w_dma_r :
+  cover property (bank_conflict(SPAD_PORT_VEC_W, SPAD_PORT_DMA_R));
+  c_conflict_vec_w_dma_w :
+  cover property (bank_conflict(SPAD_PORT_VEC_W, SPAD_PORT_DMA_W));
+  c_conflict_vec_w_cp_r :
+  cover property (bank_conflict(SPAD_PORT_VEC_W, SPAD_PORT_CP_R));
+  c_conflict_opt_r_opt_w :
+  cover property (bank_conflict(SPAD_PORT_OPT_R, SPAD_PORT_OPT_W));
+  c_conflict_opt_r_dma_r :
+  cover property (bank_conflict(SPAD_PORT_OPT_R, SPAD_PORT_DMA_R));
+  c_conflict_opt_r_dma_w :
+  cover property (bank_conflict(SPAD_PORT_OPT_R, SPAD_PORT_DMA_W));
+  c_conflict_opt_r_cp_r :
+  cover property (bank_conflict(SPAD_PORT_OPT_R, SPAD_PORT_CP_R));
+  c_conflict_opt_w_dma_r :
+  cover property (bank_conflict(SPAD_PORT_OPT_W, SPAD_PORT_DMA_R));
+  c_conflict_opt_w_dma_w :
+  cover property (bank_conflict(SPAD_PORT_OPT_W, SPAD_PORT_DMA_W));
+  c_conflict_opt_w_cp_r :
+  cover property (bank_conflict(SPAD_PORT_OPT_W, SPAD_PORT_CP_R));
+  c_conflict_dma_r_dma_w :
+  cover property (bank_conflict(SPAD_PORT_DMA_R, SPAD_PORT_DMA_W));
+  c_conflict_dma_r_cp_r :
+  cover property (bank_conflict(SPAD_PORT_DMA_R, SPAD_PORT_CP_R));
+  c_conflict_dma_w_cp_r :
+  cover property (bank_conflict(SPAD_PORT_DMA_W, SPAD_PORT_CP_R));
+
+  // EXECUTION UNITS BUSY TOGETHER
+  function automatic logic both_busy(input unit_e first, input unit_e second);
+    return unit_busy[first] && unit_busy[second];
+  endfunction
+
+  c_busy_dma_gemm :
+  cover property (both_busy(UNIT_DMA, UNIT_GEMM));
+  c_busy_dma_vec :
+  cover property (both_busy(UNIT_DMA, UNIT_VEC));
+  c_busy_dma_opt :
+  cover property (both_busy(UNIT_DMA, UNIT_OPT));
+  c_busy_gemm_vec :
+  cover property (both_busy(UNIT_GEMM, UNIT_VEC));
+  c_busy_gemm_opt :
+  cover property (both_busy(UNIT_GEMM, UNIT_OPT));
+  c_busy_vec_opt :
+  cover property (both_busy(UNIT_VEC, UNIT_OPT));
+
   // Fields the cover points do not look at.
   logic unused_cover;
   assign unused_cover = ^{infer_ring_write[2:0], job_uncommitted[CLS_INFER], seq_wait_mask[3:1],
@@ -384,5 +506,8 @@ bind snr_npu_top snr_cover #(
     .tidx_below       (u_vec.g_lane[0].u_lane.u_tidx.below),
     .tidx_above       (u_vec.g_lane[0].u_lane.u_tidx.above),
     .tidx_policy      (u_vec.g_lane[0].u_lane.u_tidx.policy),
-    .vec_loss_sat     (vec_cp_loss_sat)
+    .vec_loss_sat     (vec_cp_loss_sat),
+    .spad_head_valid  (u_spad.head_valid),
+    .spad_head_bank   (u_spad.head_bank),
+    .unit_busy        ({opt_cp_busy, vec_cp_busy, gemm_cp_busy, dma_cp_busy})
 );

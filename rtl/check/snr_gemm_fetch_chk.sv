@@ -1,4 +1,4 @@
-// Assertions for snr_gemm_fetch: read data arrives when expected and always finds room.
+// Assertions for snr_gemm_fetch: read data only for reads in flight, and always room for it.
 module snr_gemm_fetch_chk #(
     parameter  int unsigned DEPTH   = 16,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
@@ -6,7 +6,7 @@ module snr_gemm_fetch_chk #(
     input logic               clk,
     input logic               rst_n,
     input logic               rsp_valid,
-    input logic               rsp_expected,
+    input logic               rsp_pending,
     input logic               push,
     input logic               push_ready,
     input logic [COUNT_W-1:0] reserved,
@@ -22,8 +22,8 @@ module snr_gemm_fetch_chk #(
   default disable iff (!rst_n);
   // verilator lint_on SYNCASYNCNET
 
-  a_rsp_when_expected :
-  assert property (rsp_valid == rsp_expected);
+  a_rsp_in_flight :
+  assert property (rsp_valid |-> rsp_pending);
   a_push_room :
   assert property (push |-> push_ready);
   a_reserved_bound :
@@ -38,14 +38,14 @@ endmodule
 bind snr_gemm_fetch snr_gemm_fetch_chk #(
     .DEPTH(DEPTH)
 ) u_snr_gemm_fetch_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .rsp_valid   (spad_fetch_rsp_valid),
-    .rsp_expected(pipe_q[SPAD_RD_LAT-1].valid && !pipe_q[SPAD_RD_LAT-1].zero),
-    .push        (meta_q.valid),
-    .push_ready  (fifo_in_ready),
-    .reserved    (reserved_q),
-    .fifo_count  (fifo_count),
-    .walk_valid  (walk_fetch_valid),
-    .walk_ready  (fetch_walk_ready)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rsp_valid  (spad_fetch_rsp_valid),
+    .rsp_pending(read_meta_valid),
+    .push       (meta_q.valid),
+    .push_ready (fifo_in_ready),
+    .reserved   (reserved_q),
+    .fifo_count (fifo_count),
+    .walk_valid (walk_fetch_valid),
+    .walk_ready (fetch_walk_ready)
 );

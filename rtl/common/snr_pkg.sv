@@ -7,7 +7,7 @@ package snr_pkg;
   localparam int unsigned SPAD_BANKS = 16;
   localparam int unsigned SPAD_BANK_W = $clog2(SPAD_BANKS);
   localparam int unsigned SPAD_LINE_W = 16;  // line address, up to 4 MiB
-  localparam int unsigned SPAD_RD_LAT = 4;  // grant to read data, cycles
+  localparam int unsigned SPAD_RD_LAT = 5;  // accept to read data, cycles, at the least
   localparam int unsigned SPAD_PORTS = 10;
 
   localparam int unsigned AXI_AW = 40;

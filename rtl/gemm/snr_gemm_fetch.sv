@@ -45,14 +45,20 @@ module snr_gemm_fetch
   } vec_entry_t;
 
   // ISSUE
+  // Read latency varies with bank conflicts, so a zero row waits until
+  // every earlier read has returned, to keep rows in order.
   logic [COUNT_W-1:0] reserved_q;  // issued and not yet popped from the FIFO
   logic               credit_ok;
+  logic               reads_idle;
   logic               issue;
+  logic               issue_read;
   logic               vec_pop;
 
-  assign credit_ok            = (reserved_q < COUNT_W'(DEPTH));
-  assign fetch_walk_ready     = credit_ok && (walk_fetch_entry.zero || spad_fetch_req_ready);
-  assign issue                = walk_fetch_valid && fetch_walk_ready;
+  assign credit_ok = (reserved_q < COUNT_W'(DEPTH));
+  assign fetch_walk_ready = credit_ok &&
+      (walk_fetch_entry.zero ? reads_idle : spad_fetch_req_ready);
+  assign issue = walk_fetch_valid && fetch_walk_ready;
+  assign issue_read = issue && !walk_fetch_entry.zero;
   assign fetch_spad_req_valid = walk_fetch_valid && credit_ok && !walk_fetch_entry.zero;
 
   always_comb begin
@@ -69,11 +75,12 @@ module snr_gemm_fetch
     end
   end
 
-  // READ LATENCY
-  // Each issued entry, read or zero row, walks the pipe so that it meets
-  // its read data SPAD_RD_LAT cycles after the grant.
-  meta_t pipe_q[SPAD_RD_LAT];
-  meta_t issue_meta;
+  // READS IN FLIGHT
+  meta_t               issue_meta;
+  meta_t               read_meta;
+  logic                read_meta_valid;
+  logic                read_meta_ready;
+  logic  [COUNT_W-1:0] read_meta_count;
 
   always_comb begin
     issue_meta.valid  = issue;
@@ -83,18 +90,22 @@ module snr_gemm_fetch
     issue_meta.last   = walk_fetch_entry.last;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < SPAD_RD_LAT; s++) begin
-        pipe_q[s] <= '0;
-      end
-    end else begin
-      pipe_q[0] <= issue_meta;
-      for (int s = 1; s < SPAD_RD_LAT; s++) begin
-        pipe_q[s] <= pipe_q[s-1];
-      end
-    end
-  end
+  snr_fifo #(
+      .DEPTH(DEPTH),
+      .T    (meta_t)
+  ) u_read_meta (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue_read),
+      .in_ready (read_meta_ready),
+      .in_data  (issue_meta),
+      .out_valid(read_meta_valid),
+      .out_ready(spad_fetch_rsp_valid),
+      .out_data (read_meta),
+      .count    (read_meta_count)
+  );
+
+  assign reads_idle = !read_meta_valid;
 
   // RESPONSE CAPTURE
   meta_t                 meta_q;
@@ -103,8 +114,10 @@ module snr_gemm_fetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meta_q <= '0;
+    end else if (spad_fetch_rsp_valid) begin
+      meta_q <= read_meta;
     end else begin
-      meta_q <= pipe_q[SPAD_RD_LAT-1];
+      meta_q <= (issue && walk_fetch_entry.zero) ? issue_meta : '0;
     end
   end
 
@@ -181,6 +194,6 @@ module snr_gemm_fetch
   // Space is reserved at issue, so the FIFO always takes the push; the
   // ready and the count are checked in the bound checker.
   logic unused_fifo;
-  assign unused_fifo = ^{fifo_in_ready, fifo_count};
+  assign unused_fifo = ^{fifo_in_ready, fifo_count, read_meta_ready, read_meta_count};
 
 endmodule

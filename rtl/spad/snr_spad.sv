@@ -10,7 +10,8 @@ module snr_spad
     output logic      [SPAD_PORTS-1:0] spad_port_req_ready,
     input  spad_req_t                  port_spad_req      [SPAD_PORTS],
     output logic      [SPAD_PORTS-1:0] spad_port_rsp_valid,
-    output logic      [ LINE_BITS-1:0] spad_port_rsp_data [SPAD_PORTS]
+    output logic      [ LINE_BITS-1:0] spad_port_rsp_data [SPAD_PORTS],
+    output logic      [SPAD_PORTS-1:0] spad_port_req_idle
 );
 
   localparam int unsigned LINES = SPAD_BYTES / LINE_BYTES;
@@ -24,11 +25,12 @@ module snr_spad
       (SPAD_PORTS'(1) << SPAD_PORT_STG_A) | (SPAD_PORTS'(1) << SPAD_PORT_STG_B) |
       (SPAD_PORTS'(1) << SPAD_PORT_VEC_R) | (SPAD_PORTS'(1) << SPAD_PORT_OPT_R) |
       (SPAD_PORTS'(1) << SPAD_PORT_DMA_R) | (SPAD_PORTS'(1) << SPAD_PORT_CP_R);
+  localparam logic [SPAD_PORTS-1:0] WRITE_PORTS = ~READ_PORTS;
 
-  // Grant, access, RAM output, bank output and port register make the
+  // Slice, grant, access, RAM output, bank output and port register make the
   // package read latency.
-  if (SPAD_RD_LAT != 4) begin : g_latency_check
-    $error("snr_spad: the pipeline gives a read latency of 4");
+  if (SPAD_RD_LAT != 5) begin : g_latency_check
+    $error("snr_spad: the pipeline gives a read latency of 5");
   end
   if ((1 << ADDR_W) != LINES || ADDR_W <= SPAD_BANK_W || ADDR_W > SPAD_LINE_W) begin : g_size_check
     $error("snr_spad: SPAD_BYTES must be a power of two of 1 KiB to 4 MiB");
@@ -50,18 +52,17 @@ module snr_spad
     return bank;
   endfunction
 
-  logic [SPAD_BANK_W-1:0] port_bank      [SPAD_PORTS];
-  logic [      ROW_W-1:0] port_row       [SPAD_PORTS];
-  logic [ SPAD_PORTS-1:0] bank_valid     [SPAD_BANKS];
-  logic [ SPAD_PORTS-1:0] bank_ready     [SPAD_BANKS];
-  logic [ SPAD_BANKS-1:0] bank_rsp_valid;
-  logic [ SPAD_PORTS-1:0] bank_rsp_sel   [SPAD_BANKS];
-  logic [  LINE_BITS-1:0] bank_rsp_data  [SPAD_BANKS];
-
-  for (genvar p = 0; p < SPAD_PORTS; p++) begin : g_port_addr
-    assign port_bank[p] = bank_of(port_spad_req[p].line[ADDR_W-1:0]);
-    assign port_row[p]  = port_spad_req[p].line[ADDR_W-1:SPAD_BANK_W];
-  end
+  logic      [SPAD_BANK_W-1:0] port_bank      [SPAD_PORTS];
+  logic      [ SPAD_PORTS-1:0] head_valid;
+  spad_req_t                   head_req       [SPAD_PORTS];
+  logic      [SPAD_BANK_W-1:0] head_bank      [SPAD_PORTS];
+  logic      [      ROW_W-1:0] head_row       [SPAD_PORTS];
+  logic      [ SPAD_PORTS-1:0] head_take;
+  logic      [ SPAD_PORTS-1:0] bank_valid     [SPAD_BANKS];
+  logic      [ SPAD_PORTS-1:0] bank_ready     [SPAD_BANKS];
+  logic      [ SPAD_BANKS-1:0] bank_rsp_valid;
+  logic      [ SPAD_PORTS-1:0] bank_rsp_sel   [SPAD_BANKS];
+  logic      [  LINE_BITS-1:0] bank_rsp_data  [SPAD_BANKS];
 
   // Line bits above the build's address width are ignored.
   if (ADDR_W < SPAD_LINE_W) begin : g_unused_line
@@ -70,25 +71,51 @@ module snr_spad
       unused_line = 1'b0;
       for (int p = 0; p < SPAD_PORTS; p++) begin
         unused_line = unused_line ^ (^port_spad_req[p].line[SPAD_LINE_W-1:ADDR_W]);
+        unused_line = unused_line ^ (^head_req[p].line[SPAD_LINE_W-1:ADDR_W]);
       end
     end
+  end
+
+  // REQUEST SLICES
+  // The bank is hashed on the way in, so arbitration starts from flops.
+  for (genvar p = 0; p < SPAD_PORTS; p++) begin : g_port
+    assign port_bank[p] = bank_of(port_spad_req[p].line[ADDR_W-1:0]);
+
+    snr_spad_slice #(
+        .WRITE(WRITE_PORTS[p])
+    ) u_slice (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .port_slice_valid(port_spad_req_valid[p]),
+        .slice_port_ready(spad_port_req_ready[p]),
+        .port_slice_req  (port_spad_req[p]),
+        .port_slice_bank (port_bank[p]),
+        .slice_bank_valid(head_valid[p]),
+        .bank_slice_take (head_take[p]),
+        .slice_bank_req  (head_req[p]),
+        .slice_bank_sel  (head_bank[p]),
+        .slice_port_idle (spad_port_req_idle[p])
+    );
+
+    assign head_row[p] = head_req[p].line[ADDR_W-1:SPAD_BANK_W];
   end
 
   // BANKS
   for (genvar b = 0; b < SPAD_BANKS; b++) begin : g_bank
     for (genvar p = 0; p < SPAD_PORTS; p++) begin : g_req
-      assign bank_valid[b][p] = port_spad_req_valid[p] && (port_bank[p] == SPAD_BANK_W'(b));
+      assign bank_valid[b][p] = head_valid[p] && (head_bank[p] == SPAD_BANK_W'(b));
     end
 
     snr_spad_bank #(
-        .ROWS(ROWS)
+        .ROWS       (ROWS),
+        .WRITE_PORTS(WRITE_PORTS)
     ) u_bank (
         .clk                (clk),
         .rst_n              (rst_n),
         .port_bank_valid    (bank_valid[b]),
         .bank_port_ready    (bank_ready[b]),
-        .port_bank_row      (port_row),
-        .port_bank_req      (port_spad_req),
+        .port_bank_row      (head_row),
+        .port_bank_req      (head_req),
         .bank_port_rsp_valid(bank_rsp_valid[b]),
         .bank_port_rsp_sel  (bank_rsp_sel[b]),
         .bank_port_rsp_data (bank_rsp_data[b])
@@ -96,9 +123,9 @@ module snr_spad
   end
 
   always_comb begin
-    spad_port_req_ready = '0;
+    head_take = '0;
     for (int b = 0; b < SPAD_BANKS; b++) begin
-      spad_port_req_ready = spad_port_req_ready | bank_ready[b];
+      head_take = head_take | bank_ready[b];
     end
   end
 

@@ -2,8 +2,9 @@
 module snr_spad_bank
   import snr_pkg::*;
 #(
-    parameter  int unsigned ROWS  = 256,
-    localparam int unsigned ROW_W = $clog2(ROWS)
+    parameter  int unsigned                  ROWS        = 256,
+    parameter  logic        [SPAD_PORTS-1:0] WRITE_PORTS = '1,
+    localparam int unsigned                  ROW_W       = $clog2(ROWS)
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -39,22 +40,26 @@ module snr_spad_bank
   );
 
   // WINNER SELECT
+  // Mask and data are taken from the write ports only, and a port's kind
+  // alone decides whether the winner writes.
   logic [     ROW_W-1:0] win_row;
   logic                  win_write;
   logic [LINE_BYTES-1:0] win_mask;
   logic [ LINE_BITS-1:0] win_data;
 
+  assign win_write = (arb_gnt & WRITE_PORTS) != '0;
+
   always_comb begin
-    win_row   = '0;
-    win_write = 1'b0;
-    win_mask  = '0;
-    win_data  = '0;
+    win_row  = '0;
+    win_mask = '0;
+    win_data = '0;
     for (int p = 0; p < SPAD_PORTS; p++) begin
       if (arb_gnt[p]) begin
-        win_row   = win_row | port_bank_row[p];
-        win_write = win_write | port_bank_req[p].write;
-        win_mask  = win_mask | port_bank_req[p].mask;
-        win_data  = win_data | port_bank_req[p].data;
+        win_row = win_row | port_bank_row[p];
+      end
+      if (WRITE_PORTS[p] && arb_gnt[p]) begin
+        win_mask = win_mask | port_bank_req[p].mask;
+        win_data = win_data | port_bank_req[p].data;
       end
     end
   end

@@ -87,6 +87,7 @@ module snr_npu_top
   spad_req_t                  port_spad_req       [SPAD_PORTS];
   logic      [SPAD_PORTS-1:0] spad_port_rsp_valid;
   logic      [LINE_BITS-1:0]  spad_port_rsp_data  [SPAD_PORTS];
+  logic      [SPAD_PORTS-1:0] spad_port_req_idle;
 
   // UNIT OP PORTS
   logic      cp_dma_op_valid, dma_cp_op_ready, cp_dma_stop, dma_cp_rsp_valid;
@@ -95,6 +96,14 @@ module snr_npu_top
   logic      cp_opt_op_valid, opt_cp_op_ready, cp_opt_stop, opt_cp_rsp_valid;
   unit_op_t  cp_dma_op, cp_gemm_op, cp_vec_op, cp_opt_op;
   unit_rsp_t dma_cp_rsp, gemm_cp_rsp, vec_cp_rsp, opt_cp_rsp;
+
+  // RESPONSES AFTER THE WRITE FENCE
+  logic         [NUM_UNITS-1:0] unit_fence_rsp_valid;
+  unit_rsp_t                    unit_fence_rsp         [NUM_UNITS];
+  logic         [NUM_UNITS-1:0] fence_cp_rsp_valid;
+  unit_rsp_t                    fence_cp_rsp           [NUM_UNITS];
+  logic                         fence_cp_ctl_rsp_valid;
+  dma_ctl_rsp_t                 fence_cp_ctl_rsp;
 
   // DMA CONTROL AND CLASS STATUS
   logic         cp_dma_ctl_valid, dma_cp_ctl_ready, dma_cp_ctl_rsp_valid;
@@ -160,31 +169,31 @@ module snr_npu_top
       .dma_cp_op_ready      (dma_cp_op_ready),
       .cp_dma_op            (cp_dma_op),
       .cp_dma_stop          (cp_dma_stop),
-      .dma_cp_rsp_valid     (dma_cp_rsp_valid),
-      .dma_cp_rsp           (dma_cp_rsp),
+      .dma_cp_rsp_valid     (fence_cp_rsp_valid[UNIT_DMA]),
+      .dma_cp_rsp           (fence_cp_rsp[UNIT_DMA]),
       .cp_gemm_op_valid     (cp_gemm_op_valid),
       .gemm_cp_op_ready     (gemm_cp_op_ready),
       .cp_gemm_op           (cp_gemm_op),
       .cp_gemm_stop         (cp_gemm_stop),
-      .gemm_cp_rsp_valid    (gemm_cp_rsp_valid),
-      .gemm_cp_rsp          (gemm_cp_rsp),
+      .gemm_cp_rsp_valid    (fence_cp_rsp_valid[UNIT_GEMM]),
+      .gemm_cp_rsp          (fence_cp_rsp[UNIT_GEMM]),
       .cp_vec_op_valid      (cp_vec_op_valid),
       .vec_cp_op_ready      (vec_cp_op_ready),
       .cp_vec_op            (cp_vec_op),
       .cp_vec_stop          (cp_vec_stop),
-      .vec_cp_rsp_valid     (vec_cp_rsp_valid),
-      .vec_cp_rsp           (vec_cp_rsp),
+      .vec_cp_rsp_valid     (fence_cp_rsp_valid[UNIT_VEC]),
+      .vec_cp_rsp           (fence_cp_rsp[UNIT_VEC]),
       .cp_opt_op_valid      (cp_opt_op_valid),
       .opt_cp_op_ready      (opt_cp_op_ready),
       .cp_opt_op            (cp_opt_op),
       .cp_opt_stop          (cp_opt_stop),
-      .opt_cp_rsp_valid     (opt_cp_rsp_valid),
-      .opt_cp_rsp           (opt_cp_rsp),
+      .opt_cp_rsp_valid     (fence_cp_rsp_valid[UNIT_OPT]),
+      .opt_cp_rsp           (fence_cp_rsp[UNIT_OPT]),
       .cp_dma_ctl_valid     (cp_dma_ctl_valid),
       .dma_cp_ctl_ready     (dma_cp_ctl_ready),
       .cp_dma_ctl           (cp_dma_ctl),
-      .dma_cp_ctl_rsp_valid (dma_cp_ctl_rsp_valid),
-      .dma_cp_ctl_rsp       (dma_cp_ctl_rsp),
+      .dma_cp_ctl_rsp_valid (fence_cp_ctl_rsp_valid),
+      .dma_cp_ctl_rsp       (fence_cp_ctl_rsp),
       .dma_cp_wr_pending    (dma_cp_wr_pending),
       .dma_cp_rd_pending    (dma_cp_rd_pending),
       .dma_cp_wr_err        (dma_cp_wr_err),
@@ -414,7 +423,29 @@ module snr_npu_top
       .spad_port_req_ready (spad_port_req_ready),
       .port_spad_req       (port_spad_req),
       .spad_port_rsp_valid (spad_port_rsp_valid),
-      .spad_port_rsp_data  (spad_port_rsp_data)
+      .spad_port_rsp_data  (spad_port_rsp_data),
+      .spad_port_req_idle  (spad_port_req_idle)
+  );
+
+  // WRITE FENCE
+  assign unit_fence_rsp_valid = {opt_cp_rsp_valid, vec_cp_rsp_valid, gemm_cp_rsp_valid, dma_cp_rsp_valid};
+  assign unit_fence_rsp[UNIT_DMA]  = dma_cp_rsp;
+  assign unit_fence_rsp[UNIT_GEMM] = gemm_cp_rsp;
+  assign unit_fence_rsp[UNIT_VEC]  = vec_cp_rsp;
+  assign unit_fence_rsp[UNIT_OPT]  = opt_cp_rsp;
+
+  snr_spad_fence u_fence (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .spad_fence_idle        (spad_port_req_idle),
+      .unit_fence_rsp_valid   (unit_fence_rsp_valid),
+      .unit_fence_rsp         (unit_fence_rsp),
+      .fence_cp_rsp_valid     (fence_cp_rsp_valid),
+      .fence_cp_rsp           (fence_cp_rsp),
+      .dma_fence_ctl_rsp_valid(dma_cp_ctl_rsp_valid),
+      .dma_fence_ctl_rsp      (dma_cp_ctl_rsp),
+      .fence_cp_ctl_rsp_valid (fence_cp_ctl_rsp_valid),
+      .fence_cp_ctl_rsp       (fence_cp_ctl_rsp)
   );
 
   // Write-only ports carry no read responses.

@@ -13,6 +13,7 @@ SOURCES := \
   $(RTL)/common/snr_pkg.sv \
   $(RTL)/common/snr_ram_sp.sv \
   $(RTL)/common/snr_rr_arb.sv \
+  $(RTL)/spad/snr_spad_slice.sv \
   $(RTL)/spad/snr_spad_bank.sv \
   $(RTL)/spad/snr_spad.sv \
   $(RTL)/check/snr_ram_sp_chk.sv \

@@ -1,5 +1,6 @@
 // Scratchpad unit testbench: random and directed traffic on all ten ports
-// against a line memory model and a model of the per-bank round-robin.
+// against a line memory model and a model of the request slices and the
+// per-bank round-robin.
 
 #include <array>
 #include <cstdint>
@@ -20,7 +21,8 @@ namespace {
 constexpr int kPorts = 10;
 constexpr int kBanks = 16;
 constexpr int kLineBytes = 64;
-constexpr int kReadLatency = 4;
+constexpr int kBankLatency = 4;  // grant to read data
+constexpr int kSliceDepth = 2;
 constexpr int kReqBits = 16 + 1 + 64 + 512;
 constexpr uint32_t kLines = TB_SPAD_BYTES / kLineBytes;
 constexpr uint64_t kFullMask = ~0ull;
@@ -69,8 +71,11 @@ struct PortState {
   bool active = false;
   Request req;
   int wait = 0;
-  uint64_t granted = 0;
+  uint64_t granted = 0;  // requests taken at the port
   std::deque<Expected> expected;
+  std::deque<Request> slice;  // taken and not yet granted by a bank
+  bool ready = false;         // registered ready of the slice
+  int head_wait = 0;
 };
 
 struct WriteRecord {
@@ -107,7 +112,12 @@ class Bench {
       last_[b] = kPorts - 1;
       lock_[b] = false;
     }
-    for (auto& ps : ports_) ps.expected.clear();
+    for (auto& ps : ports_) {
+      ps.expected.clear();
+      ps.slice.clear();
+      ps.ready = false;
+      ps.head_wait = 0;
+    }
     // A full write lands at the end of the cycle after its grant and a
     // partial write one cycle later, so those still in flight may be lost.
     for (const auto& w : writes_) {
@@ -145,40 +155,79 @@ class Bench {
     top_->clk = 0;
     top_->eval();
 
-    // ARBITRATION MODEL
+    // PORT READY
+    // Ready is the slice's registered flag, whatever the banks do.
     uint16_t want_ready = 0;
+    for (int p = 0; p < kPorts; p++) want_ready |= ports_[p].ready ? (1u << p) : 0;
+    if (top_->req_ready != want_ready) {
+      char text[96];
+      std::snprintf(text, sizeof text, "ready 0x%03x, expected 0x%03x (valid 0x%03x)", top_->req_ready, want_ready, valid);
+      error(text);
+    }
+    uint16_t want_idle = 0;
+    for (int p = 0; p < kPorts; p++) want_idle |= ports_[p].slice.empty() ? (1u << p) : 0;
+    if ((top_->req_idle & 0x3FF) != want_idle) error("slice idle flags differ from the model");
+
+    // ARBITRATION MODEL
+    // Banks grant among slice heads. A port's own requests leave its slice
+    // in order, so its reads are answered in order.
+    uint16_t take = 0;
     bool next_lock[kBanks] = {};
     if (!in_reset_) {
       for (int b = 0; b < kBanks; b++) {
         if (lock_[b]) continue;
         for (int i = 1; i <= kPorts; i++) {
           int p = (last_[b] + i) % kPorts;
-          if (ports_[p].active && bank_of(ports_[p].req.line) == b) {
-            want_ready |= 1u << p;
+          const auto& slice = ports_[p].slice;
+          if (!slice.empty() && bank_of(slice.front().line) == b) {
+            take |= 1u << p;
             last_[b] = p;
-            next_lock[b] = ports_[p].req.write && ports_[p].req.mask != kFullMask;
+            next_lock[b] = slice.front().write && slice.front().mask != kFullMask;
             break;
           }
         }
       }
     }
-    if (top_->req_ready != want_ready) {
-      char text[96];
-      std::snprintf(text, sizeof text, "ready 0x%03x, expected 0x%03x (valid 0x%03x)", top_->req_ready, want_ready, valid);
-      error(text);
-    }
     for (int b = 0; b < kBanks; b++) lock_[b] = next_lock[b];
 
     check_responses();
 
-    // HANDSHAKES
+    // BANK ACCESS
     // Reads see memory before this cycle's writes. Both can not name one
     // line in one cycle, because a bank serves one request a cycle.
-    std::vector<int> writers;
+    std::vector<Request> writes;
+    for (int p = 0; p < kPorts; p++) {
+      PortState& ps = ports_[p];
+      if (!(take & (1u << p))) {
+        if (!ps.slice.empty() && ++ps.head_wait > kMaxWait) {
+          error(std::string("watchdog: ") + kPortName[p] + " slice head waited too long");
+          ps.head_wait = 0;
+        }
+        continue;
+      }
+      ps.head_wait = 0;
+      Request r = ps.slice.front();
+      ps.slice.pop_front();
+      if (r.write) {
+        writes.push_back(r);
+      } else {
+        ps.expected.push_back({cycle_ + kBankLatency, r.line, memory_[r.line], known_[r.line]});
+      }
+    }
+    for (const Request& r : writes) {
+      for (int i = 0; i < kLineBytes; i++) {
+        if (r.mask >> i & 1) memory_[r.line][i] = r.data[i];
+      }
+      known_[r.line] |= r.mask;
+      writes_.push_back({cycle_, r.line, r.mask, r.mask != kFullMask});
+    }
+    while (!writes_.empty() && writes_.front().cycle + 4 < cycle_) writes_.pop_front();
+
+    // PORT HANDSHAKES
     for (int p = 0; p < kPorts; p++) {
       PortState& ps = ports_[p];
       if (!ps.active) continue;
-      if (!(want_ready & (1u << p))) {
+      if (!ps.ready) {
         if (++ps.wait > kMaxWait) {
           error(std::string("watchdog: ") + kPortName[p] + " waited too long");
           ps.wait = 0;
@@ -187,21 +236,10 @@ class Bench {
       }
       ps.active = false;
       ps.granted++;
-      if (ps.req.write) {
-        writers.push_back(p);
-      } else {
-        ps.expected.push_back({cycle_ + kReadLatency, ps.req.line, memory_[ps.req.line], known_[ps.req.line]});
-      }
+      ps.slice.push_back(ps.req);
+      if (ps.slice.size() > static_cast<size_t>(kSliceDepth)) error(std::string("slice overflow in the model on ") + kPortName[p]);
     }
-    for (int p : writers) {
-      const Request& r = ports_[p].req;
-      for (int i = 0; i < kLineBytes; i++) {
-        if (r.mask >> i & 1) memory_[r.line][i] = r.data[i];
-      }
-      known_[r.line] |= r.mask;
-      writes_.push_back({cycle_, r.line, r.mask, r.mask != kFullMask});
-    }
-    while (!writes_.empty() && writes_.front().cycle + 4 < cycle_) writes_.pop_front();
+    for (auto& ps : ports_) ps.ready = !in_reset_ && ps.slice.size() < static_cast<size_t>(kSliceDepth);
 
     top_->clk = 1;
     top_->eval();
@@ -215,7 +253,7 @@ class Bench {
 
   bool drained() const {
     for (const auto& ps : ports_) {
-      if (ps.active || !ps.expected.empty()) return false;
+      if (ps.active || !ps.expected.empty() || !ps.slice.empty()) return false;
     }
     return true;
   }

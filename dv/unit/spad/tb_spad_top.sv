@@ -10,7 +10,8 @@ module tb_spad_top
     output logic [SPAD_PORTS-1:0]                        req_ready,
     input  logic [SPAD_PORTS-1:0][$bits(spad_req_t)-1:0] req_flat,
     output logic [SPAD_PORTS-1:0]                        rsp_valid,
-    output logic [SPAD_PORTS-1:0][        LINE_BITS-1:0] rsp_flat
+    output logic [SPAD_PORTS-1:0][        LINE_BITS-1:0] rsp_flat,
+    output logic [SPAD_PORTS-1:0]                        req_idle
 );
 
   spad_req_t                 req     [SPAD_PORTS];
@@ -30,7 +31,8 @@ module tb_spad_top
       .spad_port_req_ready(req_ready),
       .port_spad_req      (req),
       .spad_port_rsp_valid(rsp_valid),
-      .spad_port_rsp_data (rsp_data)
+      .spad_port_rsp_data (rsp_data),
+      .spad_port_req_idle (req_idle)
   );
 
 endmodule
