@@ -122,17 +122,21 @@ Properties
 
 ``snr_spad``:
 
-* A read taken on a port is answered on that port exactly ``SPAD_RD_LAT``
-  cycles later, once, and nothing else is answered, so each port sees its
-  reads in order. Write-only ports never answer. Ready is never high without
-  valid.
+* Each port's slice is compared with a reference queue of the requests the
+  port has taken and no bank has yet granted. The slice holds at most two,
+  its head is always the oldest of them (line, and for write ports mask and
+  the watched data byte), a bank grants only a held request, and ready is
+  low in reset and exactly when the slice is full.
+* A read granted from a slice is answered on its port exactly
+  ``SPAD_RD_LAT - 1`` cycles later, once, and nothing else is answered, so
+  each port sees its reads in order. Write-only ports never answer.
 * No bank takes two requests in one cycle. The bank of a line is computed in
   the wrapper from the scratchpad description (XOR of the line address in
   groups of four bits), not taken from the RTL.
 * In the cycle after a bank takes a partial write it takes nothing, so no
   access falls between the read and the write of the merge.
 * For one watched line and byte, every read returns the value of the last
-  write to that byte taken before the read, whichever ports they came
+  write to that byte granted before the read, whichever ports they came
   through, with full and partial writes mixed. A reset that catches a write
   on its way to the RAM makes the byte unknown, and one that does not leaves
   it known, because reset keeps the RAM.

@@ -287,9 +287,10 @@ Ops issue in program order. An op issues only when every earlier op of
 the same class sent to each unit in its wait mask has completed. A DMA
 store completes only when its last write response has arrived. Ops of one
 class on one unit run in the order issued. A unit takes a new op only after
-it has answered the previous one, and it answers only after all of that
-op's scratchpad writes have been granted, so two ops on one unit never
-overlap. The block does not check
+it has answered the previous one, and its answer reaches the command
+processor only after all of that op's scratchpad writes have been granted
+by their banks, so two ops on one unit never overlap and an op that waits
+on it reads its results. The block does not check
 scratchpad hazards between units, so a program must set the wait bits that
 its data flow needs, including the DMA bit ahead of a DMA load that reads
 back memory written by an earlier store. ``COMMIT`` waits for every earlier
@@ -685,10 +686,12 @@ code   name                cause
 Where requests meet
 -------------------
 
-* Scratchpad banks. Each bank serves one request a cycle, round-robin
-  among requesters. A write granted in an earlier cycle is seen by every
-  later read. The order between requests of different ports in the same
-  cycle is free, and programs must not depend on it.
+* Scratchpad banks. Each requester port queues up to two requests, and
+  each bank serves one queued request a cycle, round-robin among the ports.
+  A write granted in an earlier cycle is seen by every later read. The
+  order between requests of different ports that are in flight at the same
+  time is free, and programs must not depend on it. A read returns its line
+  5 to 41 cycles after the port took it, in request order per port.
 * Doorbell against completion. A tail write and a head update in the same
   cycle both take effect. The job count is computed from the new values.
 * Abort against commit. An abort written before the flip cycle wins and the

@@ -3,7 +3,8 @@ Scratchpad
 
 The scratchpad (``snr_spad``) holds ``SPAD_BYTES`` of on-chip SRAM as 64-byte
 lines in 16 single-port banks of 512 bits. Ten requesters reach it through
-ports of the same shape, and each bank serves one of them per cycle. The
+ports of the same shape. Each port takes its requests into a two-entry
+slice, and each bank serves one slice head per cycle. The
 array-side traffic of a GEMM (two operand read streams and one result write
 stream) runs at one line per cycle on each stream, alongside DMA and vector
 traffic, as long as the streams fall in different banks.
@@ -41,19 +42,23 @@ port  name        kind    user
 ====  ==========  ======  ================================
 
 Write ports issue only writes and never see a response. Their response
-outputs are tied to zero. A read port may also write, and gets no response
-for it.
+outputs are tied to zero. Read ports issue only reads. Bank write data and
+masks are therefore taken from the four write ports alone.
 
 The rules at a port are:
 
 * A request is transferred in a cycle where valid and ready are both high.
-  Ready can depend on valid in the same cycle.
+  Ready comes from a flop and does not depend on valid or on arbitration.
+  A port can transfer one request every cycle while its slice head is
+  granted every cycle.
 * A request that is not taken must be held, with valid high and every field
   unchanged, until it is taken.
 * The read data of a request taken in cycle ``t`` is presented with
-  ``rsp_valid`` high in cycle ``t + 4`` (``SPAD_RD_LAT``). Responses come in
-  request order and cannot be stalled, so a requester must have room for
-  every read it has in flight.
+  ``rsp_valid`` high in cycle ``t + 5`` (``SPAD_RD_LAT``) when it meets no
+  bank conflict, and later when it does, at most in cycle ``t + 41``.
+  Responses come in request order and cannot be stalled, so a requester
+  must have room for every read it has in flight and must match responses
+  to requests by order, not by cycle count.
 * Line address bits above the build's line address width are ignored.
   Requesters must stay below ``SPAD_BYTES / 64``.
 * The mask applies to writes only. A mask of all ones is a full write, and
@@ -78,7 +83,7 @@ Arbitration and ordering
 ------------------------
 
 Each bank has its own round-robin arbiter over the ten ports. A port
-requests the bank its line maps to. In each cycle in which the bank is open,
+requests the bank that the line of its slice head maps to. In each cycle in which the bank is open,
 it grants the first requesting port found by counting upward, cyclically,
 from the port after the one it granted last. After reset the search starts at
 port 0. The pointer moves only on a grant, and a closed bank grants nothing.
@@ -86,9 +91,11 @@ A bank is closed while reset is asserted and in the cycle after it grants a
 partial write. A partial write therefore costs two bank cycles and every
 other request one.
 
-A waiting port is granted after at most nine grants to other ports of the
-same bank, so it waits at most 18 cycles when every other grant is a
-partial write.
+A waiting slice head is granted after at most nine grants to other ports of
+the same bank, so it waits at most 18 cycles when every other grant is a
+partial write. A request taken behind another one first waits for that one
+to leave the slice, which gives the 41-cycle bound on the read latency
+(1 + 18 + 18 cycles to the grant, then 4).
 
 Ordering between ports follows from one access per bank per cycle:
 
@@ -96,30 +103,55 @@ Ordering between ports follows from one access per bank per cycle:
   whichever port made it.
 * A read granted before a write to the same line returns the old data.
 * Two requests to one line are never granted in the same cycle, because
-  they go to the same bank. Requests of different ports that are presented
-  in the same cycle are served in arbiter order, and programs must not
-  depend on that order.
+  they go to the same bank.
 * Each port's own requests are served, and its reads answered, in order.
+
+Because requests wait in their slices, the order in which two ports'
+requests are taken at the ports says nothing about the order of their
+grants. A write taken by a slice can still be waiting when its unit has
+finished the op. The write fence below covers this between ops.
+
+Write fence
+-----------
+
+``snr_spad_fence`` sits between the units and the command processor. It
+holds every op response of the GEMM, vector, optimizer and DMA units, and
+every DMA control response, in a register until the responding unit's
+write slice (``ARR_W``, ``VEC_W``, ``OPT_W`` or ``DMA_W``) is empty. The
+slice empty flags (``spad_port_req_idle``) are flops. A response therefore
+reaches the command processor at least one cycle after the unit sent it,
+and only once every write of that op has been granted by its bank. Any op
+that waits on it, and a program fetch after a preload, then reads the new
+data. A unit answers once per op and gets no new op before its answer is
+passed on, so one register per unit is enough. The DMA write slice is also
+used by control traffic, so a DMA response can wait for unrelated preload
+writes, which leave the slice within a few cycles each.
 
 Pipeline
 --------
 
-A request goes through these stages, each ending in a register:
+A request goes through these stages, each ending in a register. Cycle
+``g`` is the grant, which is ``t + 1`` for a request taken at the port in
+cycle ``t`` into an empty slice whose bank is free:
 
 =====  ==========================================================
 cycle  work
 =====  ==========================================================
-t      bank decode, arbitration, winner select into the bank register
-t+1    RAM access from the bank register
-t+2    RAM output into the bank output register
-t+3    bank output to the port's response register
-t+4    response presented at the port
+t      bank hash of the request into the port's slice
+g      arbitration among slice heads, winner select into the bank register
+g+1    RAM access from the bank register
+g+2    RAM output into the bank output register
+g+3    bank output to the port's response register
+g+4    response presented at the port
 =====  ==========================================================
 
-A partial write is read at ``t+1``. At ``t+2`` the bank merges the masked
+The slice hashes the line to its bank before the register, so arbitration
+starts from flops and no path runs from one requester through the
+arbiters to another requester's ready. A partial write is read at ``g+1``.
+At ``g+2`` the bank merges the masked
 bytes of the request over the RAM output and writes the result to the same
 row. The bank register keeps the request through both cycles, and the
-arbiter grants nothing at ``t+1``, so no other access falls between the read
+arbiter grants nothing at ``g+1``, so no other access falls between the read
 and the write of the merge. The merge path runs from the macro output
 through the row and byte multiplexers to the macro input. The macro's
 0.22 ns clock-to-output and 0.05 ns setup leave the rest of the 3.1 ns cycle
@@ -139,32 +171,38 @@ defined only in the cycle after a read, and the bank uses it only then.
 Reset
 -----
 
-Reset clears the arbiters, the bank registers' valid bits, the partial-write
-state and every response valid. Requests in flight are dropped and their
-responses are never presented. A write granted in the cycle before reset
-asserts (or, for a partial write, in either of the two cycles before) may or
-may not reach the RAM. RAM contents are kept. No port is ready while reset
-is asserted. A request presented in the first cycle after reset is
-arbitrated and served normally.
+Reset clears the slices, the arbiters, the bank registers' valid bits, the
+partial-write state, every response valid and the fence. Requests in
+flight, including those waiting in a slice, are dropped and their responses
+are never presented. A write granted in the cycle before reset asserts (or,
+for a partial write, in either of the two cycles before) may or may not
+reach the RAM. RAM contents are kept. No port is ready while reset is
+asserted, nor in the first cycle after it, because ready is a flop that is
+set by the first clock edge after reset. A request presented in the first
+cycle after reset is taken in the second and served normally.
 
 Assertions
 ----------
 
-``snr_spad_chk`` is bound to ``snr_spad`` and checks, on every port: ready
-only with valid, a held request that does not change, lines in range, the
-read latency, and no read or response on a write port. On every bank it
-checks one transfer per cycle and no transfer in the cycle after a partial
-write. During reset it checks that no port is ready and no response is
-valid. The bound checkers of ``snr_rr_arb`` and ``snr_ram_sp`` add a one-hot
+``snr_spad_chk`` is bound to ``snr_spad`` and checks, on every port: a held
+request that does not change, lines in range, ready only with room in the
+slice, the slice count against the head valid and idle flags, a slice head
+waiting at most 18 cycles, a response exactly four cycles after each read
+grant, only reads on a read port and no response on a write port. On every
+bank it checks one grant per cycle and no grant in the cycle after a
+partial write. During reset it checks that no port is ready and no
+response is valid. ``snr_spad_fence_chk`` checks that a unit never answers
+while its previous answer is still held. The bound checkers of ``snr_rr_arb`` and ``snr_ram_sp`` add a one-hot
 grant, fairness within N grants, and known, in-range RAM addresses.
 
 Verification
 ------------
 
 The unit testbench in ``dv/unit/spad`` is a C++ Verilator harness around
-``snr_spad``. It models the bank map, the arbiter and the line memory from
-this document, and checks ready on every port in every cycle, and the
-valid, timing and data of every response. It runs the small build with the
+``snr_spad``. It models the bank map, the slices, the arbiter and the line
+memory from this document, and checks ready and the slice idle flag on
+every port in every cycle, and the valid, timing and data of every
+response. It runs the small build with the
 behavioural RAM and the large build with the ``SNR_ASAP7`` tiling over a
 model of the macro, from random initial state, with assertions on and one
 fixed seed. Its phases are:
@@ -181,5 +219,15 @@ fixed seed. Its phases are:
   every idle port requesting in the first cycle after it;
 * random traffic after the resets.
 
-Each phase drains its traffic, and a port waiting more than 64 cycles fails
-the run. Both builds pass with seed 1 (``make -C dv/unit/spad run``).
+Each phase drains its traffic, and a port or slice head waiting more than
+64 cycles fails the run. Both builds pass with seed 1
+(``make -C dv/unit/spad run``). The fence is exercised only by the
+top-level tests.
+
+Area
+----
+
+Each bank selects write mask and data from the four write ports only, not
+from all ten, and a read port's slice stores only its line. In the small
+build this replaces an AND-OR of ten 576-bit requests per bank with one of
+four, at the cost of two 592-bit slice entries per write port.

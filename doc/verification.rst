@@ -373,6 +373,21 @@ broken on purpose, error ranges, writes landing at B, reset dropping
 traffic, the register driver against a register file, op and descriptor
 byte layouts, and the interpolation error of every table image.
 
+Scratchpad and unit concurrency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cover points are meant for the random top-level test, which should
+reach every one of them. They sit in ``rtl/check/snr_cover.sv`` and are
+listed in ``dv/coverage/cover_points.txt`` under the random top-level test.
+
+* ``c_conflict_<port>_<port>``, one for each of the 45 pairs of scratchpad
+  ports: the two ports' slice heads wait for the same bank in the same
+  cycle.
+* ``c_busy_<unit>_<unit>``, one for each of the 6 pairs of DMA, GEMM,
+  vector unit and optimizer: both units are busy in the same cycle.
+
+A pair that no test reaches fails ``make coverage`` until a test does.
+
 Measured results
 ----------------
 

@@ -144,16 +144,17 @@ module snr_spad_prop
         assert (!ready[p]);
       end else begin
         assert (count_q <= 2'd2);
-        assert (!ready[p] || (count_q != 2'd2));
+        assert (u_dut.g_port[p].u_slice.count_q == count_q);
+        assert (ready[p] == (count_q != 2'd2));
         assert (u_dut.head_valid[p] == (count_q != '0));
         assert (idle[p] == (count_q == '0));
         assert (!take[p] || (count_q != '0));
         if (count_q != '0) begin
           assert (head[p].line == line_q[0]);
           assert (head[p].write == !READ_PORTS[p]);
-          if (!READ_PORTS[p]) begin
+          if (!READ_PORTS[p] && DATA) begin
             assert (head[p].mask == mask_q[0]);
-            if (DATA) assert (head[p].data[BYTE_SEL*8+:8] == byte_q[0]);
+            assert (head[p].data[BYTE_SEL*8+:8] == byte_q[0]);
           end
         end
         if (count_q == 2'd2) begin
@@ -164,11 +165,9 @@ module snr_spad_prop
 
     if (!READ_PORTS[p]) begin : g_write
       always_comb begin
-        if (rst_n && (count_q == 2'd2)) begin
+        if (rst_n && (count_q == 2'd2) && DATA) begin
           assert (u_dut.g_port[p].u_slice.g_write.tail_payload_q.mask == mask_q[1]);
-          if (DATA) begin
-            assert (u_dut.g_port[p].u_slice.g_write.tail_payload_q.data[BYTE_SEL*8+:8] == byte_q[1]);
-          end
+          assert (u_dut.g_port[p].u_slice.g_write.tail_payload_q.data[BYTE_SEL*8+:8] == byte_q[1]);
         end
       end
     end

@@ -20,6 +20,7 @@ RTL := \
   rtl/common/snr_fifo.sv \
   rtl/common/snr_rr_arb.sv \
   rtl/common/snr_ram_sp.sv \
+  rtl/spad/snr_spad_slice.sv \
   rtl/spad/snr_spad_bank.sv \
   rtl/spad/snr_spad.sv \
   rtl/gemm/snr_gemm_pkg.sv \

@@ -117,6 +117,7 @@ module tb_gemm
   spad_req_t                  port_req       [SPAD_PORTS];
   logic      [SPAD_PORTS-1:0] port_rsp_valid;
   logic      [ LINE_BITS-1:0] port_rsp_data  [SPAD_PORTS];
+  logic      [SPAD_PORTS-1:0] port_idle;
 
   always_comb begin
     port_valid = '0;
@@ -144,7 +145,8 @@ module tb_gemm
       .spad_port_req_ready(port_ready),
       .port_spad_req      (port_req),
       .spad_port_rsp_valid(port_rsp_valid),
-      .spad_port_rsp_data (port_rsp_data)
+      .spad_port_rsp_data (port_rsp_data),
+      .spad_port_req_idle (port_idle)
   );
 
   assign a_req_ready    = use_rtl_spad ? port_ready[SPAD_PORT_STG_A] : model_a_ready;
@@ -176,7 +178,7 @@ module tb_gemm
   // Responses of the write-only and idle ports have no reader.
   logic unused_rsp;
   always_comb begin
-    unused_rsp = 1'b0;
+    unused_rsp = ^port_idle;
     for (int p = 0; p < SPAD_PORTS; p++) begin
       if (p != int'(SPAD_PORT_STG_A) && p != int'(SPAD_PORT_STG_B) && p != int'(SPAD_PORT_DMA_R)) begin
         unused_rsp ^= port_rsp_valid[p] ^ (^port_rsp_data[p]) ^ port_ready[p];
