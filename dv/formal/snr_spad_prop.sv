@@ -145,12 +145,14 @@ module snr_spad_prop
       end else begin
         assert (count_q <= 2'd2);
         assert (u_dut.g_port[p].u_slice.count_q == count_q);
-        assert (ready[p] == (count_q != 2'd2));
+        // ready rises one cycle after reset, so an empty slice may be not ready
+        assert ((ready[p] == (count_q != 2'd2)) || (!ready[p] && (count_q == '0)));
         assert (u_dut.head_valid[p] == (count_q != '0));
         assert (idle[p] == (count_q == '0));
         assert (!take[p] || (count_q != '0));
         if (count_q != '0) begin
           assert (head[p].line == line_q[0]);
+          assert (u_dut.head_bank[p] == bank_of(line_q[0]));
           assert (head[p].write == !READ_PORTS[p]);
           if (!READ_PORTS[p] && DATA) begin
             assert (head[p].mask == mask_q[0]);
@@ -159,6 +161,7 @@ module snr_spad_prop
         end
         if (count_q == 2'd2) begin
           assert (u_dut.g_port[p].u_slice.tail_addr_q.line == line_q[1]);
+          assert (u_dut.g_port[p].u_slice.tail_addr_q.bank == bank_of(line_q[1]));
         end
       end
     end
