@@ -297,6 +297,12 @@ takes about 50 minutes, most of it in ``tvt.small_bmc``.
    * - ``spad.b0_prove``
      - bank row taken from the wrong line bits
      - counterexample, step 2
+   * - ``spad.ctl_prove``
+     - slice ready computed from the old count, so a full slice takes one more
+     - PLANTED_11
+   * - ``spad.b0_prove``
+     - slice head reloaded from the port instead of the second entry
+     - PLANTED_12
    * - ``tvt.prove``
      - training write resolves to the committed region
      - undecided

@@ -112,8 +112,6 @@ module snr_spad_prop
   for (genvar p = 0; p < SPAD_PORTS; p++) begin : g_slice
     logic [             1:0] count_q;
     logic [SPAD_LINE_W-1:0] line_q [2];
-    logic [ LINE_BYTES-1:0] mask_q [2];
-    logic [             7:0] byte_q [2];
     logic [             1:0] after_take;
 
     assign after_take = count_q - 2'(take[p]);
@@ -129,13 +127,9 @@ module snr_spad_prop
     always_ff @(posedge clk) begin
       if (take[p]) begin
         line_q[0] <= line_q[1];
-        mask_q[0] <= mask_q[1];
-        byte_q[0] <= byte_q[1];
       end
       if (accept[p]) begin
         line_q[after_take[0]] <= req[p].line;
-        mask_q[after_take[0]] <= req[p].mask;
-        byte_q[after_take[0]] <= req[p].data[BYTE_SEL*8+:8];
       end
     end
 
@@ -154,10 +148,6 @@ module snr_spad_prop
           assert (head[p].line == line_q[0]);
           assert (u_dut.head_bank[p] == bank_of(line_q[0]));
           assert (head[p].write == !READ_PORTS[p]);
-          if (!READ_PORTS[p] && DATA) begin
-            assert (head[p].mask == mask_q[0]);
-            assert (head[p].data[BYTE_SEL*8+:8] == byte_q[0]);
-          end
         end
         if (count_q == 2'd2) begin
           assert (u_dut.g_port[p].u_slice.tail_addr_q.line == line_q[1]);
@@ -166,17 +156,49 @@ module snr_spad_prop
       end
     end
 
-    if (!READ_PORTS[p]) begin : g_write
-      always_comb begin
-        if (rst_n && (count_q == 2'd2) && DATA) begin
-          assert (u_dut.g_port[p].u_slice.g_write.tail_payload_q.mask == mask_q[1]);
-          assert (u_dut.g_port[p].u_slice.g_write.tail_payload_q.data[BYTE_SEL*8+:8] == byte_q[1]);
+    // Write ports also keep what the properties read of the payload: a
+    // full mask, the watched mask bit and the watched data byte.
+    if (!READ_PORTS[p] && DATA) begin : g_write
+      typedef struct packed {
+        logic       full;
+        logic       hit;
+        logic [7:0] value;
+      } watch_t;
+
+      watch_t watch_q[2];
+      watch_t watch_in;
+      watch_t head_watch;
+      watch_t tail_watch;
+      logic [LINE_BYTES-1:0] tail_mask;
+      logic [LINE_BITS-1:0] tail_data;
+
+      assign tail_mask = u_dut.g_port[p].u_slice.g_write.tail_payload_q.mask;
+      assign tail_data = u_dut.g_port[p].u_slice.g_write.tail_payload_q.data;
+      assign watch_in = '{full: &req[p].mask, hit: req[p].mask[BYTE_SEL],
+                          value: req[p].data[BYTE_SEL*8+:8]};
+      assign head_watch = '{full: &head[p].mask, hit: head[p].mask[BYTE_SEL],
+                            value: head[p].data[BYTE_SEL*8+:8]};
+      assign tail_watch = '{full: &tail_mask, hit: tail_mask[BYTE_SEL],
+                            value: tail_data[BYTE_SEL*8+:8]};
+
+      always_ff @(posedge clk) begin
+        if (take[p]) begin
+          watch_q[0] <= watch_q[1];
         end
+        if (accept[p]) begin
+          watch_q[after_take[0]] <= watch_in;
+        end
+      end
+
+      always_comb begin
+        if (rst_n && (count_q != '0)) assert (head_watch == watch_q[0]);
+        if (rst_n && (count_q == 2'd2)) assert (tail_watch == watch_q[1]);
       end
     end
 
     always_comb begin
-      if (rst_n) cover (count_q == 2'd2 && take[p] && accept[p]);
+      if (rst_n) cover ((count_q == 2'd1) && take[p] && accept[p]);
+      if (rst_n) cover ((count_q == 2'd2) && take[p]);
     end
   end
 

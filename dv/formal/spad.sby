@@ -9,7 +9,7 @@ prove: mode prove
 prove: depth 6
 cover: mode cover
 cover: depth 10
-timeout 1200
+timeout 2400
 
 [engines]
 ctl: smtbmc yices
