@@ -220,7 +220,7 @@ gate:
 	test -f $(GATE_NETLIST) || { $(call synth_netlist,small); }
 	mkdir -p $(SYN_DIR)/gate
 	$(IVERILOG) -g2012 -gno-specify -o $(SYN_DIR)/gate/snr_gate.vvp -s snr_gate_tb \
-	  dv/gate/snr_gate_tb.v dv/gate/fakeram7_256x256.v $(GATE_NETLIST) $(GATE_CELLS) \
+	  dv/gate/snr_gate_tb.v dv/gate/fakeram7_256x256.v dv/gate/fakeregfile_*.v $(GATE_NETLIST) $(GATE_CELLS) \
 	  > $(SYN_DIR)/gate/compile.log 2>&1 || { tail -n 30 $(SYN_DIR)/gate/compile.log; exit 1; }
 	$(VVP) -n $(SYN_DIR)/gate/snr_gate.vvp | tee $(SYN_DIR)/gate/run.log
 	@grep -q '^PASS' $(SYN_DIR)/gate/run.log && ! grep -q '^FAIL' $(SYN_DIR)/gate/run.log

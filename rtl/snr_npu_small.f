@@ -8,6 +8,7 @@ gemm/snr_gemm_pkg.sv
 vec/snr_vec_pkg.sv
 common/snr_reset_sync.sv
 common/snr_ram_sp.sv
+common/snr_ram_1r1w.sv
 common/snr_fifo.sv
 common/snr_rr_arb.sv
 spad/snr_spad_bank.sv

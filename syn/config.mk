@@ -35,16 +35,18 @@ export ADDER_MAP_FILE          =
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 5000
 
-# FIFOs, skid buffers and the PE weight registers are flop arrays above the
-# flow's 4,096-bit default. Every single-port RAM goes through snr_ram_sp,
-# which maps those to macros, so a larger inferred memory is flops by intent.
+# FIFOs and the PE weight registers are flop arrays above the flow's
+# 4,096-bit default. RAMs go through snr_ram_sp and snr_ram_1r1w, which map
+# those to macros, so a larger inferred memory is flops by intent.
 export SYNTH_MEMORY_MAX_BITS = 65536
 
 # CORNERS
 export CORNER          = WC
 export CORNERS         = WC BC
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+SNR_MACROS = fakeram7_256x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach m,$(SNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
