@@ -41,6 +41,7 @@ gemm/snr_gemm_acc.sv
 gemm/snr_gemm_ctl.sv
 gemm/snr_gemm_fetch.sv
 gemm/snr_gemm_out.sv
+gemm/snr_gemm_skid.sv
 gemm/snr_gemm_slot.sv
 gemm/snr_gemm_walk.sv
 gemm/snr_pe.sv

@@ -6,6 +6,8 @@ module snr_gemm_acc_chk #(
     input logic             rst_n,
     input logic             col_acc_valid,
     input logic             col_acc_kfirst,
+    input logic             col_acc_live,
+    input logic             col_acc_row,
     input logic [ACC_W-1:0] prior,
     input logic [ACC_W-1:0] addend,
     input logic [ACC_W-1:0] sum
@@ -24,8 +26,10 @@ module snr_gemm_acc_chk #(
       !((prior[ACC_W-1] == addend[ACC_W-1]) && (sum[ACC_W-1] != prior[ACC_W-1])));
   a_first_clean :
   assert property (col_acc_valid && col_acc_kfirst |-> prior == '0);
+  a_live_in_row :
+  assert property (col_acc_live |-> col_acc_row);
   a_no_x :
-  assert property (!$isunknown({col_acc_valid, col_acc_kfirst}));
+  assert property (!$isunknown({col_acc_valid, col_acc_kfirst, col_acc_live, col_acc_row}));
 
 endmodule
 
@@ -34,9 +38,11 @@ bind snr_gemm_acc snr_gemm_acc_chk #(
 ) u_snr_gemm_acc_chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .col_acc_valid (col_acc_valid),
+    .col_acc_valid (turn),
     .col_acc_kfirst(col_acc_kfirst),
+    .col_acc_live  (col_acc_live),
+    .col_acc_row   (col_acc_valid && col_acc_used),
     .prior         (prior),
-    .addend        (ACC_W'($signed(col_acc_psum))),
+    .addend        (addend),
     .sum           (sum)
 );

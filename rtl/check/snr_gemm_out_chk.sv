@@ -1,16 +1,18 @@
 // Assertions for snr_gemm_out: every row has a descriptor and every push finds room.
-module snr_gemm_out_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       row_valid,
-    input logic       desc_valid,
-    input logic       desc_push,
-    input logic       desc_ready,
-    input logic [1:0] skid_push,
-    input logic [1:0] skid_ready,
-    input logic       grant,
-    input logic       line_done,
-    input logic       tile_done
+module snr_gemm_out_chk #(
+    parameter int unsigned BANKS = 2
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             row_valid,
+    input logic             desc_valid,
+    input logic             desc_push,
+    input logic             desc_ready,
+    input logic [BANKS-1:0] skid_push,
+    input logic [BANKS-1:0] skid_ready,
+    input logic             grant,
+    input logic             line_done,
+    input logic             tile_done
 );
 
   default clocking cb @(posedge clk);
@@ -33,7 +35,9 @@ module snr_gemm_out_chk (
 
 endmodule
 
-bind snr_gemm_out snr_gemm_out_chk u_snr_gemm_out_chk (
+bind snr_gemm_out snr_gemm_out_chk #(
+    .BANKS(BANKS)
+) u_snr_gemm_out_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .row_valid (rq_out_row_valid),

@@ -1,7 +1,9 @@
 // Assertions for snr_gemm_slot: credits stay in range and rows are taken only when present.
-module snr_gemm_slot_chk #(
+module snr_gemm_slot_chk
+  import snr_gemm_pkg::*;
+#(
     parameter  int unsigned ARRAY    = 8,
-    localparam int unsigned CREDIT_W = $clog2(2 * ARRAY + 1)
+    localparam int unsigned CREDIT_W = $clog2(gemm_skid_lines(ARRAY) + 1)
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -23,7 +25,7 @@ module snr_gemm_slot_chk #(
   // verilator lint_on SYNCASYNCNET
 
   a_credit_bound :
-  assert property (credit <= CREDIT_W'(2 * ARRAY));
+  assert property (credit <= CREDIT_W'(gemm_skid_lines(ARRAY)));
   a_act_present :
   assert property (act_ready |-> act_valid);
   a_wgt_present :

@@ -9,6 +9,25 @@ package snr_gemm_pkg;
   localparam int unsigned OFF_W = $clog2(LINE_BYTES);  // byte within a line
   localparam int unsigned BYTE_POS_W = DIM_W + 2;  // byte position along a row
   localparam int unsigned LANE_W = 6;  // lane counts, arrays of up to 32 x 32
+  localparam int unsigned RQ_STAGES = 6;  // requantizer pipeline
+
+  // Cycles from a slot's fire to its row leaving the de-skew: slot
+  // register, grid and foot (2 x ARRAY + 2), accumulator, requantizer.
+  function automatic int unsigned gemm_row_latency(int unsigned array);
+    return 2 * array + RQ_STAGES + 3;
+  endfunction
+
+  // Output lines from fire to grant at full rate: the row latency, the
+  // skid and the credit return, and for two-line rows the ARRAY lines that
+  // queue while a tile's last K-step issues two a cycle.
+  function automatic int unsigned gemm_skid_lines(int unsigned array);
+    int unsigned lines;
+    lines = gemm_row_latency(array) + 4;
+    if (4 * array > LINE_BYTES) begin
+      lines += array + 4;
+    end
+    return 1 << $clog2(lines);
+  endfunction
 
   typedef enum logic [1:0] {
     MODE_AB  = 2'd0,

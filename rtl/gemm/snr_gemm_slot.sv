@@ -5,7 +5,7 @@ module snr_gemm_slot
 #(
     parameter  int unsigned ARRAY    = 8,
     localparam int unsigned VEC_W    = ARRAY * 16,
-    localparam int unsigned CREDIT_W = $clog2(2 * ARRAY + 1)
+    localparam int unsigned CREDIT_W = $clog2(gemm_skid_lines(ARRAY) + 1)
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -34,11 +34,13 @@ module snr_gemm_slot
     output logic                        slot_arr_acc_s0,      // activation row, accumulate
     output logic                        slot_arr_kfirst_s0,
     output logic                        slot_arr_out_s0,      // row is written
-    output logic                        slot_arr_mac_s0       // row lies inside M
+    output logic                        slot_arr_mac_s0,      // row lies inside M
+    output logic           [ ARRAY-1:0] slot_arr_col_mac_s0,  // columns inside N of a row inside M
+    output logic           [LANE_W-1:0] slot_arr_cols_s0      // columns inside N
 );
 
   localparam int unsigned LOG = $clog2(ARRAY);
-  localparam logic [CREDIT_W-1:0] CREDITS = CREDIT_W'(2 * ARRAY);
+  localparam logic [CREDIT_W-1:0] CREDITS = CREDIT_W'(gemm_skid_lines(ARRAY));
   localparam bit WIDE_OUT = (4 * ARRAY) > LINE_BYTES;  // an INT32 row needs two lines
 
   typedef enum logic [1:0] {
@@ -290,6 +292,8 @@ module snr_gemm_slot
       slot_arr_kfirst_s0  <= 1'b0;
       slot_arr_out_s0     <= 1'b0;
       slot_arr_mac_s0     <= 1'b0;
+      slot_arr_col_mac_s0 <= '0;
+      slot_arr_cols_s0    <= '0;
     end else begin
       slot_arr_swap_s0    <= run_fire && (row_q == '0);
       slot_arr_capture_s0 <= capture;
@@ -297,13 +301,23 @@ module snr_gemm_slot
       slot_arr_kfirst_s0  <= run_fire && (kstep_q == '0);
       slot_arr_out_s0     <= run_fire && need_credit;
       slot_arr_mac_s0     <= run_fire && row_valid;
+      for (int c = 0; c < ARRAY; c++) begin
+        slot_arr_col_mac_s0[c] <= run_fire && row_valid && (LANE_W'(c) < cols_valid_q);
+      end
+      if (run_fire) begin
+        slot_arr_cols_s0 <= cols_valid_q;
+      end
     end
   end
 
-  // Bubbles carry zero rows, so idle multipliers see no toggling inputs.
+  // The grid reads these only behind the tags above.
   always_ff @(posedge clk) begin
-    slot_arr_act_s0 <= run_fire ? act_slot_data : '0;
-    slot_arr_wgt_s0 <= wgt_fire ? wgt_slot_data : '0;
+    if (run_fire) begin
+      slot_arr_act_s0 <= act_slot_data;
+    end
+    if (wgt_fire) begin
+      slot_arr_wgt_s0 <= wgt_slot_data;
+    end
   end
 
 endmodule

@@ -10,22 +10,32 @@ module snr_requant
     input  logic          [SHIFT_W-1:0] shift,
     input  gemm_out_fmt_e               fmt,
     input  logic                        in_valid,
+    input  logic                        in_used,    // column inside N
     input  logic          [  ACC_W-1:0] in_acc,
     output logic                        out_valid,
+    output logic                        out_live,   // out_value holds a column inside N
     output logic          [       31:0] out_value,
     output logic                        out_sat
 );
 
-  localparam int unsigned STAGES = 6;
+  localparam int unsigned STAGES = RQ_STAGES;
   localparam int unsigned PROD_W = 64;
 
+  // Every row keeps its valid bit, so the row stays level across columns,
+  // but a stage loads only for a column inside N.
   logic [STAGES-1:0] valid_q;
+  logic [STAGES-1:0] live_q;
+  logic              in_live;
+
+  assign in_live = in_valid && in_used;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
+      live_q  <= '0;
     end else begin
       valid_q <= {valid_q[STAGES-2:0], in_valid};
+      live_q  <= {live_q[STAGES-2:0], in_live};
     end
   end
 
@@ -36,9 +46,11 @@ module snr_requant
   logic signed [31:0] part2_q;
 
   always_ff @(posedge clk) begin
-    part0_q <= $signed({1'b0, in_acc[15:0]}) * $signed(m0);
-    part1_q <= $signed({1'b0, in_acc[31:16]}) * $signed(m0);
-    part2_q <= $signed(in_acc[47:32]) * $signed(m0);
+    if (in_live) begin
+      part0_q <= $signed({1'b0, in_acc[15:0]}) * $signed(m0);
+      part1_q <= $signed({1'b0, in_acc[31:16]}) * $signed(m0);
+      part2_q <= $signed(in_acc[47:32]) * $signed(m0);
+    end
   end
 
   // S2 LOW SUM
@@ -46,15 +58,19 @@ module snr_requant
   logic signed [31:0] high_q;
 
   always_ff @(posedge clk) begin
-    low_q  <= 50'(part0_q) + (50'(part1_q) <<< 16);
-    high_q <= part2_q;
+    if (live_q[0]) begin
+      low_q  <= 50'(part0_q) + (50'(part1_q) <<< 16);
+      high_q <= part2_q;
+    end
   end
 
   // S3 PRODUCT
   logic signed [PROD_W-1:0] prod_q;
 
   always_ff @(posedge clk) begin
-    prod_q <= PROD_W'(low_q) + (PROD_W'(high_q) <<< 32);
+    if (live_q[1]) begin
+      prod_q <= PROD_W'(low_q) + (PROD_W'(high_q) <<< 32);
+    end
   end
 
   // S4 ROUNDING BIAS
@@ -64,14 +80,18 @@ module snr_requant
   assign bias = (shift == '0) ? '0 : PROD_W'(1) << (shift - 1'b1);
 
   always_ff @(posedge clk) begin
-    biased_q <= prod_q + bias;
+    if (live_q[2]) begin
+      biased_q <= prod_q + bias;
+    end
   end
 
   // S5 SHIFT
   logic signed [PROD_W-1:0] shifted_q;
 
   always_ff @(posedge clk) begin
-    shifted_q <= biased_q >>> shift;
+    if (live_q[3]) begin
+      shifted_q <= biased_q >>> shift;
+    end
   end
 
   // S6 SATURATION
@@ -103,12 +123,14 @@ module snr_requant
   assign under = (shifted_q < min_value);
 
   always_ff @(posedge clk) begin
-    if (over) begin
-      value_q <= max_value[31:0];
-    end else if (under) begin
-      value_q <= min_value[31:0];
-    end else begin
-      value_q <= shifted_q[31:0];
+    if (live_q[STAGES-2]) begin
+      if (over) begin
+        value_q <= max_value[31:0];
+      end else if (under) begin
+        value_q <= min_value[31:0];
+      end else begin
+        value_q <= shifted_q[31:0];
+      end
     end
   end
 
@@ -116,11 +138,12 @@ module snr_requant
     if (!rst_n) begin
       sat_q <= 1'b0;
     end else begin
-      sat_q <= valid_q[STAGES-2] && (over || under);
+      sat_q <= live_q[STAGES-2] && (over || under);
     end
   end
 
   assign out_valid = valid_q[STAGES-1];
+  assign out_live  = live_q[STAGES-1];
   assign out_value = value_q;
   assign out_sat   = sat_q;
 

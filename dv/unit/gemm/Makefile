@@ -20,6 +20,7 @@ RTL := \
   rtl/common/snr_fifo.sv \
   rtl/common/snr_rr_arb.sv \
   rtl/common/snr_ram_sp.sv \
+  rtl/common/snr_ram_1r1w.sv \
   rtl/spad/snr_spad_bank.sv \
   rtl/spad/snr_spad.sv \
   rtl/gemm/snr_gemm_pkg.sv \
@@ -31,6 +32,7 @@ RTL := \
   rtl/gemm/snr_pe.sv \
   rtl/gemm/snr_gemm_acc.sv \
   rtl/gemm/snr_requant.sv \
+  rtl/gemm/snr_gemm_skid.sv \
   rtl/gemm/snr_gemm_out.sv \
   rtl/gemm/snr_array.sv \
   rtl/gemm/snr_gemm_ctl.sv \
@@ -38,6 +40,7 @@ RTL := \
   rtl/check/snr_fifo_chk.sv \
   rtl/check/snr_rr_arb_chk.sv \
   rtl/check/snr_ram_sp_chk.sv \
+  rtl/check/snr_ram_1r1w_chk.sv \
   rtl/check/snr_spad_chk.sv \
   rtl/check/snr_gemm_chk.sv \
   rtl/check/snr_gemm_acc_chk.sv \
