@@ -235,31 +235,40 @@ SNR_TEST(latency_commit, kGroupPerf, 60000000) {
   h.expect(before > 0 && after > 0, "doorbells landed on both sides of the commit");
 }
 
-// 512 x 512 x 512 in one mode: cycles of the op against ARRAY^2 MACs a cycle.
-void utilization(Harness& h, unsigned mode) {
+// One GEMM of M x N x K in one mode, measured from the op's accept to its
+// response against ARRAY^2 MACs a cycle. A^T x B takes INT16 operands and
+// writes INT32, the other modes take INT16 x INT8 and write INT16.
+void utilization(Harness& h, unsigned mode, uint16_t m, uint16_t n, uint16_t k) {
   common_setup(h);
   big_entries(h);
   const uint32_t lines = h.build.lines();
   h.windows(0, lines, 0, 0);
-  const uint16_t size = 512;
-  const bool atb = mode == SNR_GEMM_ATB;
+  const bool atb = mode == SNR_GEMM_ATB, abt = mode == SNR_GEMM_ABT;
   const uint8_t b_fmt = atb ? SNR_FMT_INT16 : SNR_FMT_INT8;
   const uint8_t out_fmt = atb ? SNR_FMT_INT32 : SNR_FMT_INT16;
-  const uint16_t a_lines = static_cast<uint16_t>(row_lines(size, SNR_FMT_INT16));
-  const uint16_t b_lines = static_cast<uint16_t>(row_lines(size, b_fmt));
-  const uint16_t c_lines = static_cast<uint16_t>(row_lines(size, out_fmt));
-  const unsigned b_row = size * fmt_bytes(b_fmt), c_row = size * fmt_bytes(out_fmt);
+  const unsigned a_rows = atb ? k : m, a_cols = atb ? m : k;
+  const unsigned b_rows = abt ? n : k, b_cols = abt ? k : n;
+  const uint16_t a_lines = static_cast<uint16_t>(row_lines(a_cols, SNR_FMT_INT16));
+  const uint16_t b_lines = static_cast<uint16_t>(row_lines(b_cols, b_fmt));
+  const uint16_t c_lines = static_cast<uint16_t>(row_lines(n, out_fmt));
+  const unsigned a_row = a_cols * 2, b_row = b_cols * fmt_bytes(b_fmt), c_row = n * fmt_bytes(out_fmt);
+  // A^T x B reads A as both operands, which keeps 512 x 512 x 512 with its
+  // INT32 result inside the large scratchpad.
+  const bool share = atb && m == n;
+  const uint32_t la = 64, lb = share ? la : la + a_rows * a_lines, lc = lb + (share ? a_rows * a_lines : b_rows * b_lines);
+  h.expect(lc + uint32_t{m} * c_lines <= lines, "the GEMM fits the scratchpad");
 
-  h.mem_load(kBigIn, random_elems(h.rng, size_t{size} * size, SNR_FMT_INT16, -300, 300));
-  if (!atb) h.mem_load(kBigIn + 0x80000, random_elems(h.rng, size_t{size} * size, SNR_FMT_INT8, -128, 127));
-  const uint32_t la = 64, lb = atb ? la : la + size * a_lines, lc = (atb ? la + size * a_lines : lb + size * b_lines);
+  h.mem_load(kBigIn, random_elems(h.rng, size_t{a_rows} * a_cols, SNR_FMT_INT16, -300, 300));
+  if (!share) h.mem_load(kBigIn + 0x80000, random_elems(h.rng, size_t{b_rows} * b_cols, b_fmt, -128, 127));
 
   Program p;
-  p.load(0, kEntryBigIn, 0, size * 2, size * 2, size, la, a_lines);
-  if (!atb) p.load(0, kEntryBigIn, 0x80000, b_row, b_row, size, lb, b_lines);
+  p.load(0, kEntryBigIn, 0, a_row, a_row, static_cast<uint16_t>(a_rows), la, a_lines);
+  if (!share) p.load(0, kEntryBigIn, 0x80000, b_row, b_row, static_cast<uint16_t>(b_rows), lb, b_lines);
   GemmArgs g;
   g.mode = static_cast<uint8_t>(mode);
-  g.m = g.n = g.k = size;
+  g.m = m;
+  g.n = n;
+  g.k = k;
   g.m0 = 1;
   g.out_fmt = out_fmt;
   g.out_shift = atb ? 0 : 12;
@@ -267,7 +276,7 @@ void utilization(Harness& h, unsigned mode) {
   g.b = ref(lb, b_lines, b_fmt, atb ? 0 : 1);
   g.c = ref(lc, c_lines, out_fmt);
   p.gemm(SNR_WAIT_DMA, g);
-  p.store(SNR_WAIT_GEMM, kEntryBigOut, 0, c_row, c_row, size, lc, c_lines);
+  p.store(SNR_WAIT_GEMM, kEntryBigOut, 0, c_row, c_row, m, lc, c_lines);
   p.end();
 
   h.reg_write(SNR_REG_STATS_CLEAR, 1);
@@ -276,23 +285,33 @@ void utilization(Harness& h, unsigned mode) {
   h.wait_jobs(20000000);
   const uint64_t total = h.env.cycle() - doorbell;
   h.model.run_all();
-  h.expect_status(slot, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "512 x 512 x 512 GEMM job");
+  const std::string shape = std::to_string(m) + " x " + std::to_string(n) + " x " + std::to_string(k);
+  h.expect_status(slot, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, shape + " GEMM job");
 
   const uint64_t busy = h.stat(SNR_STAT_GEMM_BUSY), mac = h.stat(SNR_STAT_MAC_ACTIVE);
-  const double macs = 512.0 * 512.0 * 512.0, per_cycle = double(h.build.array) * h.build.array;
+  const double macs = double(m) * n * k, per_cycle = double(h.build.array) * h.build.array;
   const double util = busy ? macs / (per_cycle * double(busy)) : 0.0;
   const char* names[] = {"A x B", "A^T x B", "A x B^T"};
+  const std::string name = std::string(names[mode]) + " " + shape;
   std::printf("  %s: GEMM op %llu cycles, MAC-active %llu cycles, doorbell to done %llu cycles, utilization %.1f%%\n",
-              names[mode], static_cast<unsigned long long>(busy), static_cast<unsigned long long>(mac),
+              name.c_str(), static_cast<unsigned long long>(busy), static_cast<unsigned long long>(mac),
               static_cast<unsigned long long>(total), 100.0 * util);
-  h.note(std::string(names[mode]) + " utilization " + std::to_string(100.0 * util) + "%");
-  h.expect(util >= 0.85, std::string(names[mode]) + ": utilization below 85%");
+  h.note(name + " utilization " + std::to_string(100.0 * util) + "%");
+  h.expect(util >= 0.85, name + ": utilization below 85%");
   h.expect(mac <= busy, "MAC-active cycles exceed the GEMM busy cycles");
   h.finish();
 }
 
-SNR_TEST(util_ab, kGroupPerf, 30000000) { utilization(h, SNR_GEMM_AB); }
-SNR_TEST(util_atb, kGroupPerf, 30000000) { utilization(h, SNR_GEMM_ATB); }
-SNR_TEST(util_abt, kGroupPerf, 30000000) { utilization(h, SNR_GEMM_ABT); }
+SNR_TEST(util_ab, kGroupPerf, 30000000) { utilization(h, SNR_GEMM_AB, 512, 512, 512); }
+SNR_TEST(util_atb, kGroupPerf, 30000000) { utilization(h, SNR_GEMM_ATB, 512, 512, 512); }
+SNR_TEST(util_abt, kGroupPerf, 30000000) { utilization(h, SNR_GEMM_ABT, 512, 512, 512); }
+
+// INT32 outputs need two lines a row in the large build, and the output
+// skid buffer must keep the array at full rate from K = 2 x ARRAY on.
+SNR_TEST(util_atb_k64, kGroupPerf, 30000000) { utilization(h, SNR_GEMM_ATB, 512, 512, 64); }
+SNR_TEST(util_atb_k2a, kGroupSmall, 30000000) {
+  const uint16_t a = static_cast<uint16_t>(h.build.array);
+  utilization(h, SNR_GEMM_ATB, 16 * a, 16 * a, 2 * a);
+}
 
 }  // namespace tb
