@@ -20,8 +20,6 @@ module snr_array
     input  logic                         stg_arr_kfirst_s0,
     input  logic                         stg_arr_out_s0,
     input  logic                         stg_arr_mac_s0,
-    input  logic           [  ARRAY-1:0] stg_arr_col_mac_s0,  // columns inside N of a row inside M
-    input  logic           [ LANE_W-1:0] stg_arr_cols_s0,     // columns inside N
     input  logic                         stg_arr_desc_valid,
     input  gemm_out_desc_t               stg_arr_desc,
     output logic                         arr_stg_line_done,
@@ -93,6 +91,26 @@ module snr_array
     end
   end
 
+  // COLUMNS INSIDE N
+  // The descriptor's lane count is the current tile's column count in every
+  // cycle, so a copy taken with the slot register belongs to that slot.
+  logic [LANE_W-1:0] cols_s0;
+  logic [ ARRAY-1:0] col_mac_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cols_s0 <= '0;
+    end else begin
+      cols_s0 <= stg_arr_desc.lanes;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < ARRAY; c++) begin
+      col_mac_s0[c] = stg_arr_mac_s0 && (LANE_W'(c) < cols_s0);
+    end
+  end
+
   // WEIGHT SKEW
   // Column n takes its weight and its MAC enable n cycles late, level with
   // the activations that reach the top of that column. A weight stage
@@ -108,7 +126,7 @@ module snr_array
     if (n == 0) begin : g_direct
       assign col_wgt[n]       = stg_arr_wgt_s0[15:0];
       assign col_wgt_valid[n] = wgt_valid_s0;
-      assign col_mac[n]       = stg_arr_col_mac_s0[0];
+      assign col_mac[n]       = col_mac_s0[0];
     end else begin : g_delay
       logic [15:0] wgt_q      [n];
       logic        wgt_valid_q[n];
@@ -133,7 +151,7 @@ module snr_array
           end
         end else begin
           wgt_valid_q[0] <= wgt_valid_s0;
-          mac_q[0]       <= stg_arr_col_mac_s0[n];
+          mac_q[0]       <= col_mac_s0[n];
           for (int d = 1; d < n; d++) begin
             wgt_valid_q[d] <= wgt_valid_q[d-1];
             mac_q[d]       <= mac_q[d-1];
@@ -227,7 +245,7 @@ module snr_array
           acc: stg_arr_acc_s0,
           kfirst: stg_arr_kfirst_s0,
           out: stg_arr_out_s0,
-          cols: stg_arr_cols_s0
+          cols: cols_s0
       };
       for (int d = 1; d < TAG_STAGES; d++) begin
         tag_q[d] <= tag_q[d-1];

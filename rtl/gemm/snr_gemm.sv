@@ -73,19 +73,17 @@ module snr_gemm
   );
 
   // OPERAND STAGER
-  logic                        arr_stg_line_done;
-  logic                        stg_arr_desc_valid;
-  gemm_out_desc_t              stg_arr_desc;
-  logic           [ VEC_W-1:0] stg_arr_act_s0;
-  logic           [ VEC_W-1:0] stg_arr_wgt_s0;
-  logic                        stg_arr_swap_s0;
-  logic           [ ARRAY-1:0] stg_arr_capture_s0;
-  logic                        stg_arr_acc_s0;
-  logic                        stg_arr_kfirst_s0;
-  logic                        stg_arr_out_s0;
-  logic                        stg_arr_mac_s0;
-  logic           [ ARRAY-1:0] stg_arr_col_mac_s0;
-  logic           [LANE_W-1:0] stg_arr_cols_s0;
+  logic                       arr_stg_line_done;
+  logic                       stg_arr_desc_valid;
+  gemm_out_desc_t             stg_arr_desc;
+  logic           [VEC_W-1:0] stg_arr_act_s0;
+  logic           [VEC_W-1:0] stg_arr_wgt_s0;
+  logic                       stg_arr_swap_s0;
+  logic           [ARRAY-1:0] stg_arr_capture_s0;
+  logic                       stg_arr_acc_s0;
+  logic                       stg_arr_kfirst_s0;
+  logic                       stg_arr_out_s0;
+  logic                       stg_arr_mac_s0;
 
   snr_stager #(
       .ARRAY(ARRAY)
@@ -118,9 +116,7 @@ module snr_gemm
       .stg_arr_acc_s0      (stg_arr_acc_s0),
       .stg_arr_kfirst_s0   (stg_arr_kfirst_s0),
       .stg_arr_out_s0      (stg_arr_out_s0),
-      .stg_arr_mac_s0      (stg_arr_mac_s0),
-      .stg_arr_col_mac_s0  (stg_arr_col_mac_s0),
-      .stg_arr_cols_s0     (stg_arr_cols_s0)
+      .stg_arr_mac_s0      (stg_arr_mac_s0)
   );
 
   // MATRIX ARRAY
@@ -140,8 +136,6 @@ module snr_gemm
       .stg_arr_kfirst_s0 (stg_arr_kfirst_s0),
       .stg_arr_out_s0    (stg_arr_out_s0),
       .stg_arr_mac_s0    (stg_arr_mac_s0),
-      .stg_arr_col_mac_s0(stg_arr_col_mac_s0),
-      .stg_arr_cols_s0   (stg_arr_cols_s0),
       .stg_arr_desc_valid(stg_arr_desc_valid),
       .stg_arr_desc      (stg_arr_desc),
       .arr_stg_line_done (arr_stg_line_done),

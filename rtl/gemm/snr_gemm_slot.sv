@@ -34,9 +34,7 @@ module snr_gemm_slot
     output logic                        slot_arr_acc_s0,      // activation row, accumulate
     output logic                        slot_arr_kfirst_s0,
     output logic                        slot_arr_out_s0,      // row is written
-    output logic                        slot_arr_mac_s0,      // row lies inside M
-    output logic           [ ARRAY-1:0] slot_arr_col_mac_s0,  // columns inside N of a row inside M
-    output logic           [LANE_W-1:0] slot_arr_cols_s0      // columns inside N
+    output logic                        slot_arr_mac_s0       // row lies inside M
 );
 
   localparam int unsigned LOG = $clog2(ARRAY);
@@ -292,8 +290,6 @@ module snr_gemm_slot
       slot_arr_kfirst_s0  <= 1'b0;
       slot_arr_out_s0     <= 1'b0;
       slot_arr_mac_s0     <= 1'b0;
-      slot_arr_col_mac_s0 <= '0;
-      slot_arr_cols_s0    <= '0;
     end else begin
       slot_arr_swap_s0    <= run_fire && (row_q == '0);
       slot_arr_capture_s0 <= capture;
@@ -301,12 +297,6 @@ module snr_gemm_slot
       slot_arr_kfirst_s0  <= run_fire && (kstep_q == '0);
       slot_arr_out_s0     <= run_fire && need_credit;
       slot_arr_mac_s0     <= run_fire && row_valid;
-      for (int c = 0; c < ARRAY; c++) begin
-        slot_arr_col_mac_s0[c] <= run_fire && row_valid && (LANE_W'(c) < cols_valid_q);
-      end
-      if (run_fire) begin
-        slot_arr_cols_s0 <= cols_valid_q;
-      end
     end
   end
 

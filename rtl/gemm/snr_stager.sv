@@ -37,9 +37,7 @@ module snr_stager
     output logic stg_arr_acc_s0,
     output logic stg_arr_kfirst_s0,
     output logic stg_arr_out_s0,
-    output logic stg_arr_mac_s0,
-    output logic [ARRAY-1:0] stg_arr_col_mac_s0,
-    output logic [LANE_W-1:0] stg_arr_cols_s0
+    output logic stg_arr_mac_s0
 );
 
   logic turn_act;
@@ -227,9 +225,7 @@ module snr_stager
       .slot_arr_acc_s0    (stg_arr_acc_s0),
       .slot_arr_kfirst_s0 (stg_arr_kfirst_s0),
       .slot_arr_out_s0    (stg_arr_out_s0),
-      .slot_arr_mac_s0    (stg_arr_mac_s0),
-      .slot_arr_col_mac_s0(stg_arr_col_mac_s0),
-      .slot_arr_cols_s0   (stg_arr_cols_s0)
+      .slot_arr_mac_s0    (stg_arr_mac_s0)
   );
 
   assign stg_ctl_done = slot_done && fetch_a_idle && fetch_b_idle;
