@@ -90,8 +90,11 @@ First review
    * - 10
      - medium
      - INT32 outputs need 128 bytes per row against a 64-byte write port.
-     - A skid buffer of 2 x ARRAY lines below the requantizer.
-     - Top-level test ``util_atb`` (``make -C dv/tb perf``): 99.5% with INT32 output.
+     - A skid buffer below the requantizer. Its credits are held from the
+       slot's fire to the line's grant, so it is sized for that loop plus one
+       tile of two-line rows (128 lines in the large build, on register-file
+       macros), not for the 2 x ARRAY lines of the plan.
+     - Top-level tests ``util_atb`` and ``util_atb_k64`` (``make -C dv/tb perf``) with INT32 output, and ``util_atb_k2a`` (small build, ``make test``) at K = 2 x ARRAY.
    * - 11
      - medium
      - The reference step with everything resident needed about 2.3 MiB.

@@ -30,8 +30,8 @@ Structure
    snr_array                                               |         |
      skew <------------------------------------------------+         |
        --> PE grid --> accumulators --> requantizers --> de-skew      |
-       --> pack <-----------------------------------------------------+
-       --> skid buffer --> ARR_W
+       --> compact <--------------------------------------------------+
+       --> skid buffer --> place --> ARR_W
 
 =====================  ===============================================================
 module                 job
@@ -48,7 +48,9 @@ module                 job
 ``snr_pe``             one PE
 ``snr_gemm_acc``       accumulator of one column
 ``snr_requant``        ``sat_out(rnd(acc * m0, shift))`` in six stages
-``snr_gemm_out``       row packing, byte masks, skid buffer, write port
+``snr_gemm_out``       row compaction, skid buffer, line placement, byte masks, write
+                       port
+``snr_gemm_skid``      one bank of the skid buffer, a FIFO on ``snr_ram_1r1w``
 =====================  ===============================================================
 
 ``snr_gemm_pkg`` holds the unit's own types: the checked op parameters
@@ -176,11 +178,45 @@ weight row is never captured before the previous swap at that PE. Slots are
 tagged, not timed, so the stager can leave bubbles anywhere and the grid
 never stalls.
 
+Flop enables
+~~~~~~~~~~~~
+
+Every datapath register of the array has an enable tied to the data it
+holds, so idle slots, rows past M and the columns past N of an edge tile
+leave it still. The slot register loads its activation vector only for an
+activation slot and its weight vector only for a weight slot. Three tags
+travel with the data and gate the registers:
+
+=================  ========================  ==================================
+tag                travels                   enables
+=================  ========================  ==================================
+row inside M       down the activation skew  activation skew stages
+MAC                skewed across the top,    activation, product and partial
+                   then down each column     sum of each PE, one stage apart
+weight valid       skewed across the top,    weight skew stages and each PE's
+                   then down each column     pass register
+=================  ========================  ==================================
+
+The MAC tag of column n is set for a row inside M when n is inside N, so a
+PE past N never loads, and since the columns inside N are a prefix, no
+activation has to pass through it. At the foot the tag count of columns
+inside N travels with the slot's other tags. The ring of a column past N
+stands still, and a row past M adds zero to its entry because its partial
+sum was never loaded. Requantizer stages and de-skew stages load only
+behind a value of a column inside N, while a valid bit per stage keeps the
+row level across all columns. A clamp counts towards ``sat`` only for a
+column inside N.
+
+Shadow and active weights already load only on their capture and swap
+tags. The corner turn, the fetch FIFOs and the control registers keep the
+enables they had. No clock gate is used.
+
 Accumulation
 ~~~~~~~~~~~~
 
 Below each column an accumulator keeps one 48-bit sum per tile row in a
-ring of ``ARRAY`` registers that turns once per activation slot. The first
+ring of ``ARRAY`` registers that turns once per activation slot of a
+column inside N. The first
 K-step of a tile writes the column sum, later K-steps add to the entry
 leaving the ring, and in the last K-step the sum goes on to the column's
 requantizer. The sum is below 2^46 by the specification's limits, and the
@@ -194,7 +230,10 @@ Each column has a requantizer of six stages: three 16-bit slices of the
 ``2^(shift-1)``, the arithmetic shift, and the clamp to the output format.
 Any clamp of a written row sets the op's ``sat``. The de-skew then delays
 column n by ``ARRAY - 1 - n`` cycles so that a whole row leaves together,
-``2 x ARRAY + 8`` cycles after its slot.
+``2 x ARRAY + 8`` cycles after its slot register and ``2 x ARRAY + 9`` after
+the slot fires. ``gemm_row_latency`` in ``snr_gemm_pkg`` gives that figure
+to the output side, which sizes the descriptor FIFO and the skid buffer
+from it, so a change of the requantizer depth (``RQ_STAGES``) carries over.
 
 Output
 ~~~~~~
@@ -207,13 +246,42 @@ are partial writes, which the scratchpad merges. Each byte of C inside the
 result is written exactly once per op, also across a stop and resume, and
 no other byte is written.
 
-The skid buffer is two FIFOs of ``ARRAY`` lines taken in turn, so it holds
-``2 x ARRAY`` lines and takes both lines of an INT32 row in one cycle. The
-grid cannot stall, so the slot sequencer holds one credit per skid line: a
-slot of a last K-step that carries a row inside M issues only when it can
-take one credit (two for a two-line row), and the credit returns when its
-line is granted. The row's address goes into a descriptor FIFO at the same
-time, and the packer takes it when the row leaves the de-skew.
+The grid cannot stall, so the slot sequencer holds one credit per skid
+line. A slot of a last K-step that carries a row inside M issues only when
+it can take one credit (two for a two-line row), and the credit returns in
+the cycle after its line is granted. The row's address goes into a
+descriptor FIFO at the same time, and the output side takes it when the row
+leaves the de-skew.
+
+A credit is held from the slot's fire to its grant, which is the row latency
+plus the skid's own two cycles and the return. The skid buffer is therefore
+sized for that loop, not for one tile of rows: ``gemm_skid_lines`` gives the
+line count, which is the power of two at or above the row latency plus 4,
+and for two-line rows another ``ARRAY + 4`` lines for the rows that queue
+while a last K-step issues two lines a cycle.
+
+=====  ==========  ========  ===============  ====================
+build  skid lines  banks     bank             macros (ASAP7)
+=====  ==========  ========  ===============  ====================
+small  32          1         32 x 285 bits    7 x fakeregfile_32x46
+large  128         2         64 x 541 bits    18 x fakeregfile_64x64
+=====  ==========  ========  ===============  ====================
+
+A skid entry holds one line's elements packed from bit 0 at their format's
+width (``ARRAY`` elements, or 16 INT32 elements in the large build), with
+the line, the byte offset, the element count inside N and the tile-end
+flag. The byte placement and mask are formed after the skid, from the
+entry and ``c.fmt``, so the buffer is no wider than a row. With two-line
+rows (large build) there are two banks: a lone line goes to the bank whose
+turn it is, and a two-line row writes its low line there and its high line
+into the other, in the same cycle. Lines leave in the same alternation.
+
+Each bank (``snr_gemm_skid``) is a FIFO on the 1R1W RAM wrapper
+``snr_ram_1r1w``. The head is read one cycle ahead and read again in every
+cycle it is not granted, because the macro's read data is defined only in
+the cycle after a read. A line written in one cycle is read from the next
+one on, so a read never meets the write of its own word, which the RAM
+checker asserts.
 
 Op control
 ----------
@@ -293,13 +361,61 @@ do C rows that overlap each other (a pitch below the lines per row).
 Timing
 ------
 
-The unit is pipelined for 320 MHz on ASAP7. The longest stages we expect
-are the PE multiply (16 x 16 into a register), the accumulator add (48
-bits and a select), the requantizer's rounding add and shift (64 bits), and
-the path from the FIFO heads through the slot fire to the slot register,
-whose compares are registered per tile and per K-step. The scratchpad's
-ready reaches the walker enables combinationally, as the port rules allow.
-Synthesis and timing of the unit have not been run yet.
+The unit is pipelined for 320 MHz on ASAP7. Every arithmetic stage holds
+one multiplier or one adder: the PE multiply (16 x 16 into a register), the
+PE add (``32 + log2(ARRAY)`` bits), the accumulator add (48 bits behind the
+K-step select), the three 17 x 16 slices of the requantizer multiply, its
+two product adds (50 and 64 bits), the rounding add, the shift and the
+clamp. The compares on the path from the FIFO heads through the slot fire
+are registered per tile and per K-step. The scratchpad's ready reaches the
+walker enables combinationally, as the port rules allow.
+
+``make synth-small.snr_gemm`` of the tree before the skid and enable
+changes gave a worst setup slack of +1,400 ps at WC (ideal clocks, no
+wires). All of the worst paths run from the multiplier ``m0`` in the op
+configuration, through a fan-out of 64, into the first requantizer stage,
+whose 17 x 16 slice takes about 1.2 ns. The accumulator and PE paths are
+not among them, so each has more than 1.4 ns of slack. We therefore left
+the 48-bit accumulate and the 48 x 16 requantize multiply as they were, and
+both stay bit-exact. In the large build ``m0`` fans out to four times as
+many multipliers, which costs about two more buffer levels. The run of the
+changed tree was queued behind other syntheses and had not run when this
+note was written, so its timing is not measured.
+
+Area
+----
+
+The array's arithmetic is what the specification fixes: a signed 16 x 16
+multiplier and a ``32 + log2(ARRAY)``-bit adder per PE, and three 17 x 16
+slices per requantizer. Synthesis maps each at its operand width (about 256
+partial products per PE), so the PEs and requantizers stay as they are.
+The output side is where the array held more than its traffic needs. The
+old skid buffer stored whole placed lines with their byte masks (594 bits
+an entry) in flops. It now stores packed elements with a 29-bit header on
+register-file macros, which are deeper for the same area.
+
+The small build's unit before and after the change, as flop bits after
+Yosys elaboration of ``snr_array`` and ``snr_stager`` (``proc``, ``opt``,
+``memory_map``, ``stat -width``):
+
+==================  ===========  ==========  ===================================
+instance            flop bits    flop bits   after, in RAM macros
+                    before       after
+==================  ===========  ==========  ===================================
+``u_array``         26,907       17,954      9,120 bits, 7 x fakeregfile_32x46
+``u_stager``        7,466        7,467
+==================  ===========  ==========  ===================================
+
+``make synth-small.snr_gemm`` of the tree before the change gave 326,649
+cells and 43,879 um2 for the unit, of which ``u_array`` had 266,030 cells
+and 26,700 flops (64 PEs 134,656 cells, 8 requantizers 57,627, output side
+55,798) and ``u_stager`` 46,436 cells and 7,425 flops. The run of the
+changed tree had not run when this note was written, so its cell counts
+are not measured.
+
+Flop arrays over 4,096 bits that remain in the large build are the two
+operand FIFOs (16 x 513 bits each) and the corner-turn square (32 x 32 x 16
+bits, a shift structure rather than an addressed array).
 
 Assertions
 ----------
@@ -321,9 +437,12 @@ checker                 checks
 ``snr_gemm_slot_chk``   credits in range, rows taken only when present, one
                         capture row per slot, swaps only on activation slots
 ``snr_gemm_acc_chk``    no 48-bit accumulator add wraps, first K-step starts
-                        from zero
+                        from zero, a partial sum is added only for a row of a
+                        column inside N
 ``snr_gemm_out_chk``    every row finds its descriptor, every push finds room,
                         tile pulses only on granted lines
+``snr_ram_1r1w_chk``    known enables, addresses in range, no read of the word
+                        written in the same cycle
 ======================  =========================================================
 
 The FIFOs also carry the common ``snr_fifo_chk``.
@@ -357,7 +476,11 @@ fixed seed per run and a per-op cycle watchdog:
 ``make -C dv/unit/gemm run`` runs the small build on seeds 1 to 3 (``BUILD=large``
 for the large one, ``SEEDS`` and ``COUNT`` to change the run), and
 ``make -C dv/unit/gemm perf`` runs the utilization measurement on the large
-build.
+build, with a sweep of K for INT32 output.
+
+The flop enables are checked only through the results: every test above
+runs with them, but no test counts toggles, so an enable that is stuck on
+would pass.
 
 Measured results
 ----------------
@@ -378,22 +501,26 @@ The target is 85% in each mode. The loss against the ideal 131,072 cycles
 is the fill step, the pipeline latency of the last tile, and bank conflicts
 between the two operand streams and the result stream.
 
-INT32 outputs in the large build need 64 lines per tile against 32 cycles
-of last K-step. The skid buffer absorbs them while the next tile's earlier
-K-steps drain it, but a credit returns only when its line is granted, about
-``2 x ARRAY + 9`` cycles after its slot issued. So the rate depends on K as
-measured for A^T x B with N = M = 512 (spad model, seed 1):
+INT32 output rate for short K, A^T x B with M = N = 16 ARRAY and INT16
+operands, from ``make -C dv/unit/gemm perf`` with the scratchpad model at
+seed 1, before and after the skid buffer was sized for the credit loop:
 
-=====  ==============
-K      utilization
-=====  ==============
-32     41.1%
-64     72.6%
-96     92.6%
-128    98.5%
-192    99.0%
-=====  ==============
+=============  ==============  ==============
+K              small, before   small, after
+=============  ==============  ==============
+ARRAY          56.0%           83.5%
+2 x ARRAY      92.4%           91.4%
+3 x ARRAY      93.5%           93.8%
+4 x ARRAY      95.5%           95.8%
+6 x ARRAY      96.8%           96.6%
+=============  ==============  ==============
 
-Full rate therefore needs K of about ``4 x ARRAY``, not ``2 x ARRAY``, with
-a skid of ``2 x ARRAY`` lines. Reaching it at ``2 x ARRAY`` would take about
-``ARRAY`` more skid lines to cover the pipeline depth.
+The large build measured 72.6% at K = 2 x ARRAY (64) and 98.5% at
+4 x ARRAY with the old buffer. With the new one the large build has not
+been measured yet. At K = ARRAY an INT32 row of the large build needs two
+lines a cycle, so half rate is the ceiling there.
+
+The top-level test ``util_atb_k2a`` (``make test``, small build, seed 1)
+measured 91.1% at 128 x 128 x 16, and ``util_atb_k64`` (``make perf``) is
+its large-build counterpart at 512 x 512 x 64. The 512 x 512 x 512 figures
+above are from the tree before this change.

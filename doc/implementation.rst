@@ -42,11 +42,16 @@ declares them.
 
 Configuration follows the project's tool notes: the slang front end,
 ``SYNTH_ARGS = -noabc`` with an empty ``ADDER_MAP_FILE``, ``CORNERS = WC BC``
-with the RAM macro's Liberty in both corners, and a macro halo of 2 um.
+with the RAM macros' Liberty in both corners, and a macro halo of 2 um.
 Synthesis keeps hierarchy above about 5,000 gates, so reported paths carry
-unit names. ``SYNTH_MEMORY_MAX_BITS`` is raised to 65,536 because FIFOs and
-skid buffers are meant as flops. Every single-port RAM goes through
-``snr_ram_sp``, which maps arrays over 4,096 bits to ``fakeram7_256x256``.
+unit names. ``SYNTH_MEMORY_MAX_BITS`` is raised to 65,536 because FIFOs
+are meant as flops. Every single-port RAM goes through
+``snr_ram_sp``, which maps arrays over 4,096 bits to ``fakeram7_256x256``,
+and every RAM with one read and one write port goes through
+``snr_ram_1r1w``, which maps them to the shallowest of
+``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64``
+that holds the depth. The gate-level check reads the project's own models
+of these macros from ``dv/gate``.
 
 Constraints
 -----------

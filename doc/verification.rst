@@ -366,6 +366,15 @@ Test plan
        or INT16 operands and INT32 output for A^T x B). Utilization is
        512^3 / (ARRAY^2 x GEMM busy cycles) and must reach 85%.
      - full-rate corner turn in each mode
+   * - ``util_atb_k64``
+     - perf
+     - A^T x B of 512 x 512 x 64 with INT32 output, K = 2 x ARRAY in the
+       large build. Utilization must reach 85%.
+     - INT32 output at full rate from K = 2 x ARRAY
+   * - ``util_atb_k2a``
+     - small
+     - The same at 16 ARRAY x 16 ARRAY x 2 ARRAY in the small build.
+     - INT32 output at full rate from K = 2 x ARRAY
 
 The testbench pieces have a check of their own (``selftest``) that needs no
 RTL: random legal traffic against the memory model, each protocol rule
