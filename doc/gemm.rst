@@ -478,6 +478,11 @@ for the large one, ``SEEDS`` and ``COUNT`` to change the run), and
 ``make -C dv/unit/gemm perf`` runs the utilization measurement on the large
 build, with a sweep of K for INT32 output.
 
+The macro side of the RAM wrappers was run once by hand: the small unit
+testbench built with ``SNR_ASAP7`` defined and the macro models of
+``dv/gate`` passed seeds 1 and 2 (169 ops each) with the same cycle counts.
+No make target repeats that run.
+
 The flop enables are checked only through the results: every test above
 runs with them, but no test counts toggles, so an enable that is stuck on
 would pass.
