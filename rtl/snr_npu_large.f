@@ -8,6 +8,7 @@ gemm/snr_gemm_pkg.sv
 vec/snr_vec_pkg.sv
 common/snr_reset_sync.sv
 common/snr_ram_sp.sv
+common/snr_ram_1r1w.sv
 common/snr_fifo.sv
 common/snr_rr_arb.sv
 spad/snr_spad_slice.sv
@@ -42,6 +43,7 @@ gemm/snr_gemm_acc.sv
 gemm/snr_gemm_ctl.sv
 gemm/snr_gemm_fetch.sv
 gemm/snr_gemm_out.sv
+gemm/snr_gemm_skid.sv
 gemm/snr_gemm_slot.sv
 gemm/snr_gemm_walk.sv
 gemm/snr_pe.sv

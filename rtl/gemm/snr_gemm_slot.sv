@@ -5,7 +5,7 @@ module snr_gemm_slot
 #(
     parameter  int unsigned ARRAY    = 8,
     localparam int unsigned VEC_W    = ARRAY * 16,
-    localparam int unsigned CREDIT_W = $clog2(2 * ARRAY + 1)
+    localparam int unsigned CREDIT_W = $clog2(gemm_skid_lines(ARRAY) + 1)
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -38,7 +38,7 @@ module snr_gemm_slot
 );
 
   localparam int unsigned LOG = $clog2(ARRAY);
-  localparam logic [CREDIT_W-1:0] CREDITS = CREDIT_W'(2 * ARRAY);
+  localparam logic [CREDIT_W-1:0] CREDITS = CREDIT_W'(gemm_skid_lines(ARRAY));
   localparam bit WIDE_OUT = (4 * ARRAY) > LINE_BYTES;  // an INT32 row needs two lines
 
   typedef enum logic [1:0] {
@@ -300,10 +300,14 @@ module snr_gemm_slot
     end
   end
 
-  // Bubbles carry zero rows, so idle multipliers see no toggling inputs.
+  // The grid reads these only behind the tags above.
   always_ff @(posedge clk) begin
-    slot_arr_act_s0 <= run_fire ? act_slot_data : '0;
-    slot_arr_wgt_s0 <= wgt_fire ? wgt_slot_data : '0;
+    if (run_fire) begin
+      slot_arr_act_s0 <= act_slot_data;
+    end
+    if (wgt_fire) begin
+      slot_arr_wgt_s0 <= wgt_slot_data;
+    end
   end
 
 endmodule
