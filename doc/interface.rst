@@ -464,7 +464,9 @@ first load writes bank 1.
 
 The optimizer and MSE functions are training-only (``ERR_CLASS`` in an
 inference program). Rows are the work units. Row ``r`` of a stopped op is
-either fully written or not written at all.
+either fully written or not written at all. Rows are processed in groups of
+four from the start row, and a stop takes effect where a group would start,
+so ``next`` of a stopped vector op is the start row plus a multiple of four.
 
 Optimizer
 ~~~~~~~~~

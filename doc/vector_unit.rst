@@ -16,7 +16,7 @@ module              job
 ==================  =========================================================
 ``snr_vec``         top, with the port list of ``u_vec`` in the block top
 ``snr_vec_ctrl``    op port, field and window checks, bank latch, response
-``snr_vec_walk``    row, pass and chunk walk, used twice
+``snr_vec_walk``    row group, pass and chunk walk, used twice
 ``snr_vec_rd``      read requests, response queue and per-stream line holds
 ``snr_vec_seq``     row sequencer: issues chunks into the lanes, handles stop
 ``snr_vec_lane``    one lane: load, pre-add, table lookup, three multipliers,
@@ -24,7 +24,8 @@ module              job
 ``snr_vec_tidx``    table index, interpolation fraction and range policy
 ``snr_vec_mul``     pipelined signed multiplier from 17 x 17 partial products
 ``snr_vec_red``     row reductions and the MSE loss register
-``snr_vec_norm``    per-row scalar math and the reciprocal and rsqrt lookups
+``snr_vec_norm``    per-row scalar math, the reciprocal and rsqrt lookups and
+                    the scalar slots
 ``snr_vec_tables``  table bank state, image load, reciprocal and rsqrt RAMs
 ``snr_vec_wasm``    write assembly and the write port
 ``snr_vec_pkg``     local types, function decode and fixed-point helpers
@@ -53,12 +54,23 @@ the ``adv`` signal, which drops only when the write queues are nearly full.
 Results leave the lanes in chunk order, are packed into whole lines and
 queued for the write port, one queue per output ref and one for rstd lines.
 
+Rows are taken in groups of ``ROW_SLOTS`` (4) consecutive rows, starting at
+the op's start row. Within a group the walk runs pass 0 of every row, then
+pass 1 of every row, and so on, and the next group starts after the last
+pass of the last row. Both walks (reads and lane issue) use this order.
+
 A pass that needs per-row scalars (the max, a sum, mean, variance,
 reciprocal or rsqrt) waits at its first chunk until ``snr_vec_norm`` has
-computed them from the reductions of the pass before. The first pass of the
-next row does not need them, so it follows the last pass of the current row
-without a gap. The scalars of a row stay in their registers until every chunk
-that uses them has left the lanes.
+computed them from the reductions of that row's pass before. With the group
+order, the passes of the other rows of the group run while one row's
+reductions drain and its scalars are computed, so the lanes see no gap once
+the other rows' passes are longer than that latency (about 15 to 35 cycles).
+Each row keeps its scalars in slot ``row mod ROW_SLOTS``, and every lane
+stage that reads a scalar selects the slot of the chunk it holds. The chunk
+track of the sequencer carries the slot down the pipeline. A slot is written
+again only by the row four rows later, whose first result reaches the
+per-row math after every chunk of the earlier row has passed the stages
+that read that scalar.
 
 Passes
 ------
@@ -146,10 +158,12 @@ Stop and resume
 
 ``cp_vec_stop`` is sampled in every cycle from the one in which the op is
 taken, and once seen it holds for the rest of the op. It takes effect only
-where a row would start: every row already started completes with all its
-writes, and then the unit answers ``RSP_STOPPED`` with ``next`` set to the
-first row not started. If no row is left the answer is ``RSP_DONE``. A
-table load is one work unit and ignores stop.
+where a row group would start: every row already started completes with all
+its writes, and then the unit answers ``RSP_STOPPED`` with ``next`` set to the
+first row not started, which is the start row plus a multiple of four. If no
+row is left the answer is ``RSP_DONE``. A table load is one work unit and
+ignores stop. A stop therefore waits for up to four rows rather than one,
+about 3,100 cycles for 1,024-element LayerNorm rows in the small build.
 
 An op latches, for each table, the active bank of its class when it first
 starts. The banks travel in ``ctx``:
@@ -174,7 +188,11 @@ Errors during a run
 
 The only error found after the checks is ``v <= 0`` in LayerNorm forward.
 That row and the rows after it are not written (nor is that row's rstd), the
-rows before it are complete, and the answer is ``ERR_BAD_OP``.
+rows before it are complete, and the answer is ``ERR_BAD_OP``. The failing
+row may have rows of its own group before it whose last pass has not run
+yet. The per-row math drops every result after the error, and the lane walk
+stops only when it reaches the failing row's last pass, which comes after
+those rows' last passes.
 
 Saturation
 ~~~~~~~~~~
@@ -262,7 +280,11 @@ Per-row math
 
 ``snr_vec_norm`` computes one row's scalars at a time with a 48 x 33
 multiplier (``mean``, ``var``, ``m1``, ``m2``) and a lookup pipeline into the
-reciprocal or rsqrt RAM. It takes up to about 30 cycles per pass boundary.
+reciprocal or rsqrt RAM. Row results wait in a queue of ``ROW_SLOTS``
+entries, enough because a row has at most one result outstanding before its
+next pass. A result takes from 2 cycles (softmax max) to about 25 cycles
+(LayerNorm variance with the rsqrt lookup and the rstd store), so for short
+rows in the large build the per-row math, not the lanes, sets the rate.
 The normalizations follow the specification: ``p`` is a priority encode of
 ``S`` or ``v``, ``q`` a shift, and ``rstd`` a rounding shift or a saturating
 left shift of ``t``.
@@ -297,10 +319,11 @@ is the specification's ``floor((x + 2^(s-1)) / 2^s)``.
 Program rules
 -------------
 
-Rows overlap in the pipeline: the first pass of row ``r + 1`` may read
-before the last writes of row ``r`` land. An output row must therefore not
-share a line with an input row of a later row of the same op. In-place ops
-(an output ref equal to an input ref of the same format) are fine.
+Rows overlap in the pipeline: every pass of the later rows of a group, and
+the first pass of the next group, may read before the last writes of row
+``r`` land. An output row must therefore not share a line with an input row
+of a later row of the same op. In-place ops (an output ref equal to an input
+ref of the same format) are fine.
 
 Measured throughput
 -------------------
@@ -336,8 +359,9 @@ Bound checker
   write, writes are whole lines, and every line is inside the op's window
 * a read response always finds room, the read reservation never passes the
   queue depth, and a lane line is pushed only into a queue with room
-* a chunk is issued only with its lines held, and a row result reaches the
-  per-row math only when it is idle
+* a chunk is issued only with its lines held, a row result always finds room
+  in the queue of the per-row math, and a pass takes its row's scalars only
+  when they are ready
 * no row accumulator add wraps (checked one bit wider), the MSE row sum is
   non-negative, the loss register never falls except at a training start and
   reads all ones while its flag is set, and a row's minimum is not above its
@@ -376,7 +400,8 @@ and random initial state. Tests:
   class, while a softmax is stopped; the resumed rows match its first image
 * ops needing tables never loaded, every bad header field, image entries
   past the window
-* field, class and window errors, and the LayerNorm ``v <= 0`` row
+* field, class and window errors, and the LayerNorm ``v <= 0`` row, also at
+  each place in a row group and after a start row
 * stops at random points of every multi-pass function, resumed with
   ``next`` and ``ctx``
 * reset at three points of an op, with every port checked idle in reset and

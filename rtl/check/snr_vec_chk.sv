@@ -88,8 +88,10 @@ module snr_vec_chk
   // LANE ISSUE
   a_issue_lines :
   assert property (snr_vec.u_seq.issue |-> snr_vec.u_seq.lines_ok);
-  a_norm_free :
-  assert property (snr_vec.red_result_valid |-> (snr_vec.u_norm.state_q == snr_vec.u_norm.N_IDLE));
+  a_norm_room :
+  assert property (snr_vec.red_result_valid |-> snr_vec.u_norm.queue_in_ready);
+  a_take_ready :
+  assert property (snr_vec.norm_take |-> snr_vec.norm_ready[snr_vec.norm_take_slot]);
 
   // ROW ACCUMULATORS
   // Each add is checked one bit wider, so a wrap would show as a changed sign.

@@ -93,11 +93,17 @@ module snr_vec
   logic        [          63:0]                        norm_tbl_rdata;
 
   // ROW SCALARS
-  vec_scalar_t                                         scalar;
-  logic                                                norm_ready;
-  logic                                                norm_zero;
+  vec_scalar_t [ ROW_SLOTS-1:0]                        scalar;
+  vec_scalar_t                                         scalar_s1;
+  vec_scalar_t                                         scalar_s4;
+  vec_scalar_t                                         scalar_s10;
+  vec_scalar_t                                         scalar_s12;
+  logic        [ ROW_SLOTS-1:0]                        norm_ready;
+  logic        [ ROW_SLOTS-1:0]                        norm_zero;
   logic                                                norm_error;
+  logic        [    SLOT_W-1:0]                        norm_error_slot;
   logic                                                norm_take;
+  logic        [    SLOT_W-1:0]                        norm_take_slot;
   logic                                                norm_sat;
   logic                                                norm_idle;
   logic                                                rstd_valid;
@@ -112,6 +118,7 @@ module snr_vec
   logic                                                lane_last;
   logic        [     LANES-1:0]                        lane_mask;
   logic        [     LANES-1:0][            2:0][31:0] lane_elem;
+  logic        [    LANE_LAT:0][     SLOT_W-1:0]       stage_slot;
   logic                                                seq_busy;
   logic                                                out_write;
   logic                                                out_row_end;
@@ -123,11 +130,13 @@ module snr_vec
   logic        [     LANES-1:0]                        red_mask;
   logic        [     LANES-1:0]                        red_last;
   logic        [     LANES-1:0][            1:0]       red_pass;
+  logic        [     LANES-1:0][     SLOT_W-1:0]       red_slot;
   logic        [     LANES-1:0][ SUM_TERM_W-1:0]       red_sum;
   logic        [     LANES-1:0][SUMB_TERM_W-1:0]       red_sumb;
   logic        [     LANES-1:0][           31:0]       red_value;
   logic                                                red_result_valid;
   red_result_t                                         red_result;
+  logic        [    SLOT_W-1:0]                        red_result_slot;
   logic                                                red_idle;
   logic                                                loss_clamp;
   logic                                                wasm_idle;
@@ -242,73 +251,87 @@ module snr_vec
   snr_vec_seq #(
       .LANE_LOG2(LANE_LOG2)
   ) u_seq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (start && !tload),
-      .fn         (fn),
-      .rows       (rows),
-      .first_row  (first_row),
-      .cols       (cols),
-      .causal     (causal),
-      .c1         (c1),
-      .in_fmt     (fmt[2:0]),
-      .stop       (stop),
-      .hold_line  (hold_line[2:0]),
-      .hold_full  (hold_full[2:0]),
-      .hold_free  (seq_hold_free),
-      .norm_ready (norm_ready),
-      .norm_zero  (norm_zero),
-      .norm_error (norm_error),
-      .norm_take  (norm_take),
-      .adv        (adv),
-      .lane_valid (lane_valid),
-      .lane_pass  (lane_pass),
-      .lane_last  (lane_last),
-      .lane_mask  (lane_mask),
-      .lane_elem  (lane_elem),
-      .out_write  (out_write),
-      .out_row_end(out_row_end),
-      .out_chunk  (out_chunk),
-      .busy       (seq_busy),
-      .done       (run_done),
-      .stopped    (run_stopped),
-      .next_row   (run_next_row)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start && !tload),
+      .fn             (fn),
+      .rows           (rows),
+      .first_row      (first_row),
+      .cols           (cols),
+      .causal         (causal),
+      .c1             (c1),
+      .in_fmt         (fmt[2:0]),
+      .stop           (stop),
+      .hold_line      (hold_line[2:0]),
+      .hold_full      (hold_full[2:0]),
+      .hold_free      (seq_hold_free),
+      .norm_ready     (norm_ready),
+      .norm_zero      (norm_zero),
+      .norm_error     (norm_error),
+      .norm_error_slot(norm_error_slot),
+      .norm_take      (norm_take),
+      .norm_take_slot (norm_take_slot),
+      .adv            (adv),
+      .lane_valid     (lane_valid),
+      .lane_pass      (lane_pass),
+      .lane_last      (lane_last),
+      .lane_mask      (lane_mask),
+      .lane_elem      (lane_elem),
+      .stage_slot     (stage_slot),
+      .out_write      (out_write),
+      .out_row_end    (out_row_end),
+      .out_chunk      (out_chunk),
+      .busy           (seq_busy),
+      .done           (run_done),
+      .stopped        (run_stopped),
+      .next_row       (run_next_row)
   );
+
+  // ROW SCALARS BY STAGE
+  assign scalar_s1  = scalar[stage_slot[1]];
+  assign scalar_s4  = scalar[stage_slot[4]];
+  assign scalar_s10 = scalar[stage_slot[10]];
+  assign scalar_s12 = scalar[stage_slot[12]];
 
   // LANES
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     snr_vec_lane u_lane (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .adv      (adv),
-        .fn       (fn),
-        .in_frac  (frac[2:0]),
-        .out_fmt  (fmt[4:3]),
-        .out_frac (frac[4:3]),
-        .hdr_exp  (hdr[TBL_EXP]),
-        .hdr_gelu (hdr[TBL_GELU]),
-        .base_exp (ram_base[TBL_EXP]),
-        .base_gelu(ram_base[TBL_GELU]),
-        .scalar   (scalar),
-        .in_valid (lane_valid),
-        .in_pass  (lane_pass),
-        .in_mask  (lane_mask[l]),
-        .in_last  (lane_last),
-        .in_elem  (lane_elem[l]),
-        .tw_exp   (tw_exp),
-        .tw_gelu  (tw_gelu),
-        .tw_addr  (tw_addr),
-        .tw_data  (tw_data),
-        .red_valid(red_valid[l]),
-        .red_mask (red_mask[l]),
-        .red_last (red_last[l]),
-        .red_pass (red_pass[l]),
-        .red_sum  (red_sum[l]),
-        .red_sumb (red_sumb[l]),
-        .red_value(red_value[l]),
-        .out_valid(out_valid[l]),
-        .out_sat  (out_sat[l]),
-        .out_data (out_data[l])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .adv       (adv),
+        .fn        (fn),
+        .in_frac   (frac[2:0]),
+        .out_fmt   (fmt[4:3]),
+        .out_frac  (frac[4:3]),
+        .hdr_exp   (hdr[TBL_EXP]),
+        .hdr_gelu  (hdr[TBL_GELU]),
+        .base_exp  (ram_base[TBL_EXP]),
+        .base_gelu (ram_base[TBL_GELU]),
+        .scalar_s1 (scalar_s1),
+        .scalar_s4 (scalar_s4),
+        .scalar_s10(scalar_s10),
+        .scalar_s12(scalar_s12),
+        .stage_slot(stage_slot),
+        .in_valid  (lane_valid),
+        .in_pass   (lane_pass),
+        .in_mask   (lane_mask[l]),
+        .in_last   (lane_last),
+        .in_elem   (lane_elem[l]),
+        .tw_exp    (tw_exp),
+        .tw_gelu   (tw_gelu),
+        .tw_addr   (tw_addr),
+        .tw_data   (tw_data),
+        .red_valid (red_valid[l]),
+        .red_mask  (red_mask[l]),
+        .red_last  (red_last[l]),
+        .red_pass  (red_pass[l]),
+        .red_slot  (red_slot[l]),
+        .red_sum   (red_sum[l]),
+        .red_sumb  (red_sumb[l]),
+        .red_value (red_value[l]),
+        .out_valid (out_valid[l]),
+        .out_sat   (out_sat[l]),
+        .out_data  (out_data[l])
     );
   end
 
@@ -324,12 +347,14 @@ module snr_vec
       .tap_valid   (red_valid[0]),
       .tap_last    (red_last[0]),
       .tap_pass    (red_pass[0]),
+      .tap_slot    (red_slot[0]),
       .tap_mask    (red_mask),
       .tap_sum     (red_sum),
       .tap_sumb    (red_sumb),
       .tap_value   (red_value),
       .result_valid(red_result_valid),
       .result      (red_result),
+      .result_slot (red_result_slot),
       .loss        (vec_cp_loss),
       .loss_sat    (vec_cp_loss_sat),
       .loss_clamp  (loss_clamp),
@@ -350,14 +375,17 @@ module snr_vec
       .hdr_rsqrt   (hdr[TBL_RSQRT]),
       .result_valid(red_result_valid),
       .result      (red_result),
+      .result_slot (red_result_slot),
       .line_full   (hold_full[HOLD_LINE] && !tload),
       .line        (hold_line[HOLD_LINE]),
       .line_free   (norm_line_free),
       .take        (norm_take),
+      .take_slot   (norm_take_slot),
       .scalar      (scalar),
       .ready       (norm_ready),
       .zero_row    (norm_zero),
       .error       (norm_error),
+      .error_slot  (norm_error_slot),
       .tbl_ce      (norm_tbl_ce),
       .tbl_addr    (norm_tbl_addr),
       .tbl_rdata   (norm_tbl_rdata),
@@ -404,7 +432,8 @@ module snr_vec
 
   // Lanes run in lockstep, so lane 0 speaks for the taps and the outputs.
   logic unused;
-  assign unused = ^{red_valid[LANES-1:1], red_last[LANES-1:1], red_pass[LANES-1:1], out_valid[LANES-1:1],
+  assign unused = ^{red_valid[LANES-1:1], red_last[LANES-1:1], red_pass[LANES-1:1], red_slot[LANES-1:1],
+                    out_valid[LANES-1:1],
                     ram_base[TBL_RSQRT], ram_base[TBL_RECIP]};
 
 endmodule

@@ -15,7 +15,11 @@ module snr_vec_lane
     input  tbl_hdr_t                            hdr_gelu,
     input  logic        [            1:0]       base_exp,   // class and bank of the latched images
     input  logic        [            1:0]       base_gelu,
-    input  vec_scalar_t                         scalar,
+    input  vec_scalar_t                         scalar_s1,   // scalars of the row at each stage that reads them
+    input  vec_scalar_t                         scalar_s4,
+    input  vec_scalar_t                         scalar_s10,
+    input  vec_scalar_t                         scalar_s12,
+    input  logic        [   LANE_LAT:0][SLOT_W-1:0] stage_slot,
     // issue
     input  logic                                in_valid,
     input  logic        [            1:0]       in_pass,
@@ -32,6 +36,7 @@ module snr_vec_lane
     output logic                                red_mask,
     output logic                                red_last,
     output logic        [            1:0]       red_pass,
+    output logic        [     SLOT_W-1:0]       red_slot,
     output logic signed [ SUM_TERM_W-1:0]       red_sum,
     output logic signed [SUMB_TERM_W-1:0]       red_sumb,
     output q_t                                  red_value,
@@ -123,15 +128,15 @@ module snr_vec_lane
       VEC_ADD: pre_sum = sat32(80'(u_s1[0]) + 80'(u_s1[1]));
       VEC_SUB, VEC_MSE: pre_sum = sat32(80'(u_s1[0]) - 80'(u_s1[1]));
       VEC_SMAX_FWD: begin
-        pre_sum    = sat32(80'(u_s1[0]) - 80'(scalar.smax_max));
+        pre_sum    = sat32(80'(u_s1[0]) - 80'(scalar_s1.smax_max));
         pre_counts = (pass_q[1] != 2'd0);
       end
       VEC_SMAX_BWD: begin
-        pre_sum    = sat32(80'(u_s1[1]) - 80'(scalar.smax_g));
+        pre_sum    = sat32(80'(u_s1[1]) - 80'(scalar_s1.smax_g));
         pre_counts = (pass_q[1] == 2'd1);
       end
       VEC_LN_FWD: begin
-        pre_sum    = sat32(80'(u_s1[0]) - 80'(scalar.ln_mean));
+        pre_sum    = sat32(80'(u_s1[0]) - 80'(scalar_s1.ln_mean));
         pre_counts = (pass_q[1] != 2'd0);
       end
       default: begin
@@ -245,7 +250,7 @@ module snr_vec_lane
       xa_s5   <= u_s4[0];
       ya_s5   <= u_s4[1];
       xb_s5   <= u_s4[2];
-      yb_s5   <= scalar.ln_m2;
+      yb_s5   <= scalar_s4.ln_m2;
       adda_s5 <= '0;
       addb_s5 <= '0;
       sha_s5  <= SH16;
@@ -266,10 +271,10 @@ module snr_vec_lane
           shb_s5  <= 7'(hdr.shift);
           ovr_s5  <= tbl_ovr_s4;
         end
-        VEC_SCALE: ya_s5 <= scalar.c0;
+        VEC_SCALE: ya_s5 <= scalar_s4.c0;
         VEC_MSE: begin
           xa_s5  <= pre_s4;
-          ya_s5  <= scalar.c0;
+          ya_s5  <= scalar_s4.c0;
           xb_s5  <= pre_s4;
           yb_s5  <= pre_s4;
           shb_s5 <= '0;
@@ -282,8 +287,8 @@ module snr_vec_lane
         VEC_LN_FWD: begin
           xa_s5 <= pre_s4;
           if (pass_q[4] == 2'd2) begin
-            ya_s5  <= scalar.ln_t;
-            sha_s5 <= 7'(scalar.ln_shift);
+            ya_s5  <= scalar_s4.ln_t;
+            sha_s5 <= 7'(scalar_s4.ln_shift);
           end else begin
             ya_s5 <= pre_s4;
           end
@@ -447,7 +452,7 @@ module snr_vec_lane
 
   assign ln_bwd_out_s10 = is_fn(fn, VEC_LN_BWD) && (pass_q[10] == 2'd1);
   assign ln_bwd_out_s11 = is_fn(fn, VEC_LN_BWD) && (pass_q[11] == 2'd1);
-  assign mid1_sum = sat32(80'(a_s10) - 80'(scalar.ln_m1));
+  assign mid1_sum = sat32(80'(a_s10) - 80'(scalar_s10.ln_m1));
   assign mid2_sum = sat32(80'(mid_s11) - 80'(b_s11));
   assign sat_raw[11] = ln_bwd_out_s10 && mid1_sum[32];
   assign sat_raw[12] = ln_bwd_out_s11 && mid2_sum[32];
@@ -475,7 +480,7 @@ module snr_vec_lane
       yc_s13 <= side_s12.u2;
       case (fn)
         VEC_SMAX_FWD: begin
-          yc_s13 <= scalar.smax_recip;
+          yc_s13 <= scalar_s12.smax_recip;
         end
         VEC_LN_FWD: begin
           xc_s13 <= side_s12.u1;
@@ -483,7 +488,7 @@ module snr_vec_lane
         end
         VEC_LN_BWD: begin
           if (pass_q[12] == 2'd1) begin
-            xc_s13 <= scalar.ln_rstd;
+            xc_s13 <= scalar_s12.ln_rstd;
             yc_s13 <= mid_s12;
           end
         end
@@ -514,7 +519,7 @@ module snr_vec_lane
     tail_in.res1 = table_gelu ? b_s12 : a_s12;
     tail_in.g    = a_s12;
     tail_in.beta = side_s12.u2;
-    tail_in.shc  = 7'(scalar.smax_shift);
+    tail_in.shc  = 7'(scalar_s12.smax_shift);
     if (is_fn(fn, VEC_ADD) || is_fn(fn, VEC_SUB) || is_fn(fn, VEC_CONVERT)) begin
       tail_in.res0 = side_s12.pre;
     end
@@ -660,6 +665,7 @@ module snr_vec_lane
     red_mask  = 1'b0;
     red_last  = 1'b0;
     red_pass  = '0;
+    red_slot  = '0;
     red_sum   = '0;
     red_sumb  = '0;
     red_value = u_s1[0];
@@ -668,12 +674,14 @@ module snr_vec_lane
       red_mask  = mask_q[TAP_EARLY];
       red_last  = last_q[TAP_EARLY];
       red_pass  = pass_q[TAP_EARLY];
+      red_slot  = stage_slot[TAP_EARLY];
       red_sum   = SUM_TERM_W'(u_s1[0]);
     end else if (v_q[TAP_MID] && tap_mid) begin
       red_valid = adv;
       red_mask  = mask_q[TAP_MID];
       red_last  = last_q[TAP_MID];
       red_pass  = pass_q[TAP_MID];
+      red_slot  = stage_slot[TAP_MID];
       if (is_fn(fn, VEC_MSE)) begin
         red_sum = rb_s10;
       end else if (is_fn(fn, VEC_SMAX_FWD)) begin
@@ -686,14 +694,17 @@ module snr_vec_lane
       red_mask  = mask_q[TAP_LATE];
       red_last  = last_q[TAP_LATE];
       red_pass  = pass_q[TAP_LATE];
+      red_slot  = stage_slot[TAP_LATE];
       red_sum   = SUM_TERM_W'(signed'(tail_s18.g));
       red_sumb  = SUMB_TERM_W'(rc_s18);
     end
   end
 
-  // Unused bits of the carried values.
+  // Unused bits of the carried values, and the scalars and slots that
+  // other stages read.
   logic unused;
-  assign unused = ^{side_s10.adda, side_s10.addb, side_s10.sha, side_s10.shb, side_s10.ovr,
+  assign unused = ^{scalar_s1, scalar_s4, scalar_s10, scalar_s12, stage_slot,
+                    side_s10.adda, side_s10.addb, side_s10.sha, side_s10.shb, side_s10.ovr,
                     side_s10.ident, side_s12.adda, side_s12.addb, side_s12.sha, side_s12.shb,
                     side_s12.ovr, side_s12.ident, tail_s18.shc, rc_s18[63:SUMB_TERM_W],
                     sat_raw[1], u_s4[0]};

@@ -16,16 +16,19 @@ module snr_vec_norm
     // row reductions
     input logic result_valid,
     input red_result_t result,
+    input logic [SLOT_W-1:0] result_slot,
     // rstd line of LayerNorm backward
     input logic line_full,
     input logic [LINE_BITS-1:0] line,
     output logic line_free,
     // lane side
     input logic take,  // the pass that needs the scalars has started
-    output vec_scalar_t scalar,
-    output logic ready,
-    output logic zero_row,
+    input logic [SLOT_W-1:0] take_slot,
+    output vec_scalar_t [ROW_SLOTS-1:0] scalar,
+    output logic [ROW_SLOTS-1:0] ready,
+    output logic [ROW_SLOTS-1:0] zero_row,
     output logic error,  // LayerNorm variance plus eps not positive
+    output logic [SLOT_W-1:0] error_slot,
     // reciprocal and rsqrt table
     output logic tbl_ce,
     output logic [5:0] tbl_addr,
@@ -59,14 +62,52 @@ module snr_vec_norm
   red_result_t                       res_q;
   logic        [                3:0] wait_q;
   logic                              second_q;  // second product of LayerNorm backward
-  logic                              ready_q;
-  logic                              zero_q;
+  logic        [      ROW_SLOTS-1:0] ready_q;
+  logic        [      ROW_SLOTS-1:0] zero_q;
   logic                              error_q;
-  vec_scalar_t                       scalar_q;
+  logic        [         SLOT_W-1:0] error_slot_q;
+  q_t                                c0_q;
+  vec_scalar_t [      ROW_SLOTS-1:0] scalar_q;
+  logic        [         SLOT_W-1:0] slot;
   logic        [                5:0] p_q;
   logic signed [                4:0] h_q;
   q_t                                var_q;
   q_t                                look_x_q;
+
+  // ROW RESULT QUEUE
+  // Each row of a group can have one pass result waiting, because its next
+  // pass needs the scalars that the result gives.
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    red_result_t       result;
+  } queue_entry_t;
+
+  logic         queue_in_ready;
+  logic         queue_valid;
+  logic         queue_pop;
+  queue_entry_t queue_data;
+  logic [SLOT_W-1:0] slot_q;
+  logic [$clog2(ROW_SLOTS+1)-1:0] queue_count;
+
+  snr_fifo #(
+      .DEPTH(ROW_SLOTS),
+      .T    (queue_entry_t)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (result_valid),
+      .in_ready (queue_in_ready),
+      .in_data  ('{slot: result_slot, result: result}),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_data),
+      .count    (queue_count)
+  );
+
+  // A result after a LayerNorm error is dropped, so no later row gets its
+  // rstd written.
+  assign queue_pop = queue_valid && (state_q == N_IDLE);
+  assign slot      = slot_q;
 
   // WIDE PRODUCT
   logic signed [        MUL_A_W-1:0] mul_a_q;
@@ -92,12 +133,12 @@ module snr_vec_norm
   tbl_ovr_e           look_ovr;
   q_t                 look_x_s2;
   q_t                 look_d_q;
-  q_t                 look_f_q;
+  logic signed [25:0] look_f_q;  // fraction, below 2^25
   q_t                 look_v_q;
   logic        [ 6:0] look_sh_q;
   tbl_ovr_e           look_ovr_q;
   q_t                 look_ident_q;
-  logic signed [63:0] look_p;
+  logic signed [57:0] look_p;
   logic signed [63:0] look_r_q;
   logic        [32:0] look_sum;
   q_t                 look_value;
@@ -121,7 +162,7 @@ module snr_vec_norm
   // below need no valid bits.
   always_ff @(posedge clk) begin
     look_d_q     <= tbl_rdata[63:32];
-    look_f_q     <= q_t'(look_frac);
+    look_f_q     <= {1'b0, look_frac};
     look_v_q     <= tbl_rdata[31:0];
     look_sh_q    <= 7'(hdr.shift);
     look_ovr_q   <= look_ovr;
@@ -131,7 +172,7 @@ module snr_vec_norm
 
   snr_vec_mul #(
       .A_W(32),
-      .B_W(32)
+      .B_W(26)
   ) u_look_mul (
       .clk(clk),
       .en (1'b1),
@@ -216,40 +257,41 @@ module snr_vec_norm
       state_q  <= N_IDLE;
       wait_q   <= '0;
       second_q <= 1'b0;
-      ready_q  <= 1'b0;
-      zero_q   <= 1'b0;
-      error_q  <= 1'b0;
-      sat      <= 1'b0;
+      ready_q      <= '0;
+      zero_q       <= '0;
+      error_q      <= 1'b0;
+      error_slot_q <= '0;
+      sat          <= 1'b0;
     end else begin
       sat <= sat_d;
       if (!wait_done) begin
         wait_q <= wait_q - 4'd1;
       end
       if (take) begin
-        ready_q <= 1'b0;
+        ready_q[take_slot] <= 1'b0;
       end
       if (start) begin
         state_q <= N_IDLE;
-        ready_q <= 1'b0;
-        zero_q  <= 1'b0;
+        ready_q <= '0;
+        zero_q  <= '0;
         error_q <= 1'b0;
       end else begin
         case (state_q)
           N_IDLE: begin
-            if (result_valid) begin
+            if (queue_valid && !error_q) begin
               state_q <= N_START;
             end
           end
           N_START: begin
             state_q <= N_IDLE;
-            ready_q <= 1'b1;
+            ready_q[slot] <= 1'b1;
             case (fn)
               VEC_SMAX_FWD: begin
                 if (res_q.pass == 2'd1) begin
-                  zero_q <= (res_q.sum_a <= 0);
+                  zero_q[slot] <= (res_q.sum_a <= 0);
                   if (res_q.sum_a > 0) begin
                     state_q <= N_LOOK;
-                    ready_q <= 1'b0;
+                    ready_q[slot] <= 1'b0;
                     wait_q  <= 4'(LOOK_WAIT);
                   end
                 end
@@ -257,13 +299,13 @@ module snr_vec_norm
               VEC_LN_FWD: begin
                 if ((res_q.pass != 2'd0) || (res_q.min != res_q.max)) begin
                   state_q <= N_MUL;
-                  ready_q <= 1'b0;
+                  ready_q[slot] <= 1'b0;
                   wait_q  <= 4'(u_mul.LATENCY);
                 end
               end
               VEC_LN_BWD: begin
                 state_q  <= N_MUL;
-                ready_q  <= 1'b0;
+                ready_q[slot] <= 1'b0;
                 second_q <= 1'b0;
                 wait_q   <= 4'(u_mul.LATENCY);
               end
@@ -273,12 +315,12 @@ module snr_vec_norm
           N_MUL: begin
             if (wait_done) begin
               state_q <= N_IDLE;
-              ready_q <= 1'b1;
+              ready_q[slot] <= 1'b1;
               if (fn == VEC_LN_FWD && res_q.pass == 2'd1) begin
                 state_q <= N_VAR;
-                ready_q <= 1'b0;
+                ready_q[slot] <= 1'b0;
               end else if (fn == VEC_LN_BWD) begin
-                ready_q <= 1'b0;
+                ready_q[slot] <= 1'b0;
                 if (!second_q) begin
                   second_q <= 1'b1;
                   wait_q   <= 4'(u_mul.LATENCY);
@@ -291,7 +333,8 @@ module snr_vec_norm
           end
           N_VAR: begin
             if ($signed(v_sum[31:0]) <= 0) begin
-              error_q <= 1'b1;
+              error_q      <= 1'b1;
+              error_slot_q <= slot;
               state_q <= N_IDLE;
             end else begin
               state_q <= N_LOOK;
@@ -304,7 +347,7 @@ module snr_vec_norm
                 state_q <= N_RSTD;
               end else begin
                 state_q <= N_IDLE;
-                ready_q <= 1'b1;
+                ready_q[slot] <= 1'b1;
               end
             end
           end
@@ -312,13 +355,13 @@ module snr_vec_norm
           N_PUSH: begin
             if (rstd_ready) begin
               state_q <= N_IDLE;
-              ready_q <= 1'b1;
+              ready_q[slot] <= 1'b1;
             end
           end
           N_LINE: begin
             if (line_full) begin
               state_q <= N_IDLE;
-              ready_q <= 1'b1;
+              ready_q[slot] <= 1'b1;
             end
           end
           default: state_q <= N_IDLE;
@@ -328,50 +371,96 @@ module snr_vec_norm
   end
 
   // SCALARS AND OPERANDS
+  // A step updates some scalars of the current row's slot, so the slot is
+  // read, changed and written back whole.
+  vec_scalar_t scalar_next;
+  logic        scalar_write;
+
+  always_comb begin
+    scalar_next  = scalar_q[slot];
+    scalar_write = 1'b0;
+    case (state_q)
+      N_START: begin
+        scalar_write = 1'b1;
+        if (fn == VEC_SMAX_FWD) begin
+          scalar_next.smax_max = res_q.max;
+          scalar_write         = (res_q.pass == 2'd0);
+        end else if (fn == VEC_SMAX_BWD) begin
+          scalar_next.smax_g = g_sat[31:0];
+        end else begin
+          scalar_next.ln_mean = res_q.min;
+          scalar_write        = (fn == VEC_LN_FWD) && (res_q.pass == 2'd0);
+        end
+      end
+      N_MUL: begin
+        scalar_write = wait_done;
+        if (fn == VEC_LN_FWD) begin
+          scalar_next.ln_mean = mul_rounded[31:0];
+          scalar_write        = wait_done && (res_q.pass == 2'd0);
+        end else if (!second_q) begin
+          scalar_next.ln_m1 = mul_rounded[31:0];
+        end else begin
+          scalar_next.ln_m2 = mul_rounded[31:0];
+        end
+      end
+      N_LOOK: begin
+        scalar_write = wait_done;
+        if (fn == VEC_LN_FWD) begin
+          scalar_next.ln_t     = look_value;
+          scalar_next.ln_shift = 5'(7'sd16 + 7'(h_q));
+        end else begin
+          scalar_next.smax_recip = look_value;
+          scalar_next.smax_shift = p_q;
+        end
+      end
+      N_LINE: begin
+        scalar_next.ln_rstd = rstd_loaded[31:0];
+        scalar_write        = line_full;
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < ROW_SLOTS; r++) begin
+      if (scalar_write && (slot == SLOT_W'(r))) begin
+        scalar_q[r] <= scalar_next;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
-      scalar_q.c0 <= c0;
+      c0_q <= c0;
     end
-    if (result_valid && (state_q == N_IDLE)) begin
-      res_q <= result;
+    if (queue_pop) begin
+      res_q  <= queue_data.result;
+      slot_q <= queue_data.slot;
     end
     case (state_q)
       N_START: begin
         case (fn)
           VEC_SMAX_FWD: begin
-            if (res_q.pass == 2'd0) begin
-              scalar_q.smax_max <= res_q.max;
-            end else begin
-              p_q      <= sum_msb;
-              look_x_q <= q_t'(sum_norm[31:0]);
-            end
+            p_q      <= sum_msb;
+            look_x_q <= q_t'(sum_norm[31:0]);
           end
-          VEC_SMAX_BWD: scalar_q.smax_g <= g_sat[31:0];
           VEC_LN_FWD: begin
             if (res_q.pass == 2'd0) begin
-              scalar_q.ln_mean <= res_q.min;
-              mul_a_q          <= res_q.sum_a[47:0];
+              mul_a_q <= res_q.sum_a[47:0];
             end else begin
               mul_a_q <= v_over ? V_LIMIT : res_q.sum_a[47:0];
             end
           end
-          VEC_LN_BWD:   mul_a_q <= res_q.sum_a[47:0];
-          default:      ;
+          VEC_LN_BWD: mul_a_q <= res_q.sum_a[47:0];
+          default:    ;
         endcase
       end
       N_MUL: begin
         if (wait_done) begin
-          if (fn == VEC_LN_FWD) begin
-            if (res_q.pass == 2'd0) begin
-              scalar_q.ln_mean <= mul_rounded[31:0];
-            end else begin
-              var_q <= mul_rounded[31:0];
-            end
-          end else if (!second_q) begin
-            scalar_q.ln_m1 <= mul_rounded[31:0];
-            mul_a_q        <= sumb48;
-          end else begin
-            scalar_q.ln_m2 <= mul_rounded[31:0];
+          if ((fn == VEC_LN_FWD) && (res_q.pass != 2'd0)) begin
+            var_q <= mul_rounded[31:0];
+          end else if ((fn == VEC_LN_BWD) && !second_q) begin
+            mul_a_q <= sumb48;
           end
         end
       end
@@ -379,23 +468,7 @@ module snr_vec_norm
         h_q      <= v_h;
         look_x_q <= q_t'(v_norm[31:0]);
       end
-      N_LOOK: begin
-        if (wait_done) begin
-          if (fn == VEC_LN_FWD) begin
-            scalar_q.ln_t     <= look_value;
-            scalar_q.ln_shift <= 5'(7'sd16 + 7'(h_q));
-          end else begin
-            scalar_q.smax_recip <= look_value;
-            scalar_q.smax_shift <= p_q;
-          end
-        end
-      end
       N_RSTD:  rstd_value <= rstd_calc[31:0];
-      N_LINE: begin
-        if (line_full) begin
-          scalar_q.ln_rstd <= rstd_loaded[31:0];
-        end
-      end
       default: ;
     endcase
   end
@@ -424,28 +497,23 @@ module snr_vec_norm
     endcase
   end
 
-  assign scalar = '{
-          c0: scalar_q.c0,
-          smax_max: scalar_q.smax_max,
-          smax_recip: scalar_q.smax_recip,
-          smax_shift: scalar_q.smax_shift,
-          smax_g: scalar_q.smax_g,
-          ln_mean: scalar_q.ln_mean,
-          ln_t: scalar_q.ln_t,
-          ln_shift: scalar_q.ln_shift,
-          ln_m1: scalar_q.ln_m1,
-          ln_m2: scalar_q.ln_m2,
-          ln_rstd: scalar_q.ln_rstd
-      };
+  always_comb begin
+    scalar = scalar_q;
+    for (int r = 0; r < ROW_SLOTS; r++) begin
+      scalar[r].c0 = c0_q;
+    end
+  end
+
   assign ready = ready_q;
   assign zero_row = zero_q;
   assign error = error_q;
+  assign error_slot = error_slot_q;
   assign rstd_valid = (state_q == N_PUSH);
   assign line_free = (state_q == N_LINE) && line_full;
-  assign idle = (state_q == N_IDLE) && !result_valid;
+  assign idle = (state_q == N_IDLE) && !queue_valid && !result_valid;
 
   logic unused;
-  assign unused = ^{line[LINE_BITS-1:32], res_q.sum_a[SUM_ACC_W-1:48], mul_p[MUL_A_W+MUL_B_W-1],
+  assign unused = ^{line[LINE_BITS-1:32], queue_in_ready, queue_count, res_q.sum_a[SUM_ACC_W-1:48], mul_p[MUL_A_W+MUL_B_W-1],
                     sum_norm[47:32], v_norm[47:32]};
 
 endmodule

@@ -9,11 +9,20 @@ package snr_vec_pkg;
   localparam int unsigned SUMB_TERM_W = 48;  // rnd(g * xhat, 16)
   localparam int unsigned SUMB_ACC_W = SUMB_TERM_W + ROW_LOG2;
   localparam int unsigned LOSS_W = 64;
-  localparam int unsigned RD_DEPTH = 8;  // read lines reserved ahead
+  // A read response queue entry is reserved for every line between the
+  // request register and the line holds, so its depth follows the read latency.
+  localparam int unsigned RD_DEPTH = SPAD_RD_LAT + 4;
   localparam int unsigned WR_DEPTH = 4;  // lines per write queue
   localparam int unsigned NUM_HOLDS = 4;  // streams 0..2, and the single-line stream
   localparam int unsigned HOLD_LINE = 3;
   localparam int unsigned TBL_ADDR_W = 8;  // class, bank, entry
+
+  // ROW GROUPS
+  // Rows run in groups that take each pass in turn, so one row's scalar math
+  // overlaps the other rows' passes. A row's scalars live in slot row mod
+  // ROW_SLOTS.
+  localparam int unsigned ROW_SLOTS = 4;
+  localparam int unsigned SLOT_W = $clog2(ROW_SLOTS);
 
   // LANE PIPELINE
   // Stage numbers of the lane pipeline; the taps feed the row reductions.

@@ -38,21 +38,24 @@ module snr_vec_rd
   localparam int unsigned CPL_TOP = 6 - LANE_LOG2;  // log2 chunks per line for INT8
 
   // WALK
-  logic        walk_valid;
-  logic [15:0] walk_row;
-  logic [ 1:0] walk_pass;
-  logic [15:0] walk_chunk;
-  logic        walk_next;
-  logic        walk_row_step;
-  logic        walk_done;
-  logic [15:0] walk_count;
-  logic [15:0] walk_chunks;
-  logic        walk_row_first;
-  logic        walk_pass_last;
-  logic        walk_row_last;
-  logic [ 2:0] step_log2;
-  logic [ 2:0] streams;
-  logic [ 1:0] widest;
+  logic              walk_valid;
+  logic [      15:0] walk_row;
+  logic [       1:0] walk_pass;
+  logic [      15:0] walk_chunk;
+  logic              walk_next;
+  logic              walk_row_inc;
+  logic              walk_row_wrap;
+  logic              walk_group_inc;
+  logic              walk_done;
+  logic [      15:0] walk_count;
+  logic [      15:0] walk_chunks;
+  logic              walk_group_first;
+  logic [SLOT_W-1:0] walk_slot;
+  logic              walk_pass_last;
+  logic              walk_row_last;
+  logic [       2:0] step_log2;
+  logic [       2:0] streams;
+  logic [       1:0] widest;
 
   always_comb begin
     streams = fn_streams(fn, walk_pass);
@@ -83,26 +86,37 @@ module snr_vec_rd
       .halt        (flush),
       .valid       (walk_valid),
       .row         (walk_row),
+      .slot        (walk_slot),
       .pass        (walk_pass),
       .chunk       (walk_chunk),
       .valid_count (walk_count),
       .valid_chunks(walk_chunks),
-      .row_first   (walk_row_first),
+      .group_first (walk_group_first),
       .pass_last   (walk_pass_last),
       .row_last    (walk_row_last),
-      .row_step    (walk_row_step),
+      .row_inc     (walk_row_inc),
+      .row_wrap    (walk_row_wrap),
+      .group_inc   (walk_group_inc),
       .done        (walk_done)
   );
 
   // ROW BASES
+  // The first row of the group is kept for the walk's return to it.
   logic [3:0][15:0] row_base_q;
+  logic [3:0][15:0] group_base_q;
 
   always_ff @(posedge clk) begin
     if (start) begin
-      row_base_q <= base;
-    end else if (walk_row_step) begin
+      row_base_q   <= base;
+      group_base_q <= base;
+    end else if (walk_row_wrap) begin
+      row_base_q <= group_base_q;
+    end else if (walk_row_inc) begin
       for (int s = 0; s < 4; s++) begin
         row_base_q[s] <= row_base_q[s] + pitch[s];
+        if (walk_group_inc) begin
+          group_base_q[s] <= row_base_q[s] + pitch[s];
+        end
       end
     end
   end
@@ -272,7 +286,7 @@ module snr_vec_rd
   // Unused outputs of the walk and the queue handshakes, which the
   // reservation keeps ready.
   logic unused;
-  assign unused = ^{walk_row, walk_done, walk_count, walk_chunks, walk_row_first, walk_pass_last,
+  assign unused = ^{walk_row, walk_slot, walk_done, walk_count, walk_chunks, walk_group_first, walk_pass_last,
                     walk_row_last, data_in_ready, tag_in_ready, tag_valid, data_count, tag_count, hold_count};
 
 endmodule

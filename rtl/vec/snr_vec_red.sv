@@ -15,6 +15,7 @@ module snr_vec_red
     input  logic                                      tap_valid,
     input  logic                                      tap_last,
     input  logic        [       1:0]                  tap_pass,
+    input  logic        [SLOT_W-1:0]                  tap_slot,
     input  logic        [ LANES-1:0]                  tap_mask,
     input  logic        [ LANES-1:0][ SUM_TERM_W-1:0] tap_sum,
     input  logic        [ LANES-1:0][SUMB_TERM_W-1:0] tap_sumb,
@@ -22,6 +23,7 @@ module snr_vec_red
     // row result
     output logic                                      result_valid,
     output red_result_t                               result,
+    output logic        [SLOT_W-1:0]                  result_slot,
     // loss register
     output logic        [LOSS_W-1:0]                  loss,
     output logic                                      loss_sat,
@@ -41,6 +43,7 @@ module snr_vec_red
   logic        [LEVELS:0]      v_q;
   logic        [LEVELS:0]      last_q;
   logic        [LEVELS:0][1:0] pass_q;
+  logic        [LEVELS:0][SLOT_W-1:0] slot_q;
   sum_t                        sum_q  [LEVELS+1][LANES];
   sumb_t                       sumb_q [LEVELS+1][LANES];
   logic signed [    31:0]      max_q  [LEVELS+1][LANES];
@@ -57,6 +60,7 @@ module snr_vec_red
   always_ff @(posedge clk) begin
     last_q <= {last_q[LEVELS-1:0], tap_last};
     pass_q <= {pass_q[LEVELS-1:0], tap_pass};
+    slot_q <= {slot_q[LEVELS-1:0], tap_slot};
     if (tap_valid) begin
       for (int l = 0; l < LANES; l++) begin
         sum_q[0][l]  <= tap_mask[l] ? SUM_ACC_W'(signed'(tap_sum[l])) : '0;
@@ -135,6 +139,7 @@ module snr_vec_red
 
   always_ff @(posedge clk) begin
     if (row_done) begin
+      result_slot <= slot_q[LEVELS];
       result <= '{
           pass: pass_q[LEVELS],
           sum_a: row_sum,

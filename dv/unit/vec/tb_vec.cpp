@@ -1006,6 +1006,24 @@ struct Suite {
     }
     OpRun got = b->run(ln, 0, 0, 0, -1, "variance not positive");
     if (got.err != ERR_BAD_OP) b->fail("LayerNorm with v <= 0 not refused");
+
+    // The failing row at each place in a row group, and after a start row.
+    // Rows before it must be complete and no later row written.
+    const int err_cases[][3] = {{0, 6, 0}, {3, 9, 0}, {5, 9, 1}, {6, 7, 2}, {4, 12, 4}};
+    for (const auto &e : err_cases) {
+      ln.rows = uint16_t(e[1]);
+      for (int k = 0; k < 6; k++) ln.r[k] = {uint32_t(400 + 40 * k), 3, 1, 10};
+      ln.r[5].pitch = 1;
+      b->fill_ref(ln.r[0], e[1], 33, false, 1);
+      b->fill_ref(ln.r[1], 1, 33, true, 1);
+      b->fill_ref(ln.r[2], 1, 33, true, 1);
+      for (int c = 0; c < 33; c++) {
+        int16_t x = -1234;
+        std::memcpy(&b->mem()[(size_t(400) + 3 * size_t(e[0])) * LINE + 2 * c], &x, 2);
+      }
+      got = b->run(ln, 0, uint32_t(e[2]), 0, -1, "variance not positive in a group");
+      if (got.err != ERR_BAD_OP) b->fail("LayerNorm with v <= 0 in a row group not refused");
+    }
     report("op_errors", *b);
   }
 
@@ -1061,14 +1079,18 @@ struct Suite {
     b->load_all(0);
     struct Shape {
       const char *name;
-      int fn, rows, cols, fmt, flags;
+      int fn, rows, cols, flags, passes;
     };
-    std::vector<Shape> shapes = {{"layernorm fwd", LN_FWD, 32, 256, 1, 0},
-                                 {"layernorm bwd", LN_BWD, 32, 256, 1, 0},
-                                 {"softmax fwd causal", SMAX_FWD, 32, 128, 1, FLAG_CAUSAL},
-                                 {"softmax bwd causal", SMAX_BWD, 32, 128, 1, FLAG_CAUSAL},
-                                 {"gelu", GELU, 16, 1024, 1, 0},
-                                 {"add", ADD, 32, 256, 1, 0}};
+    std::vector<Shape> shapes;
+    const std::vector<std::pair<const char *, std::pair<int, int>>> fns = {
+        {"softmax fwd", {SMAX_FWD, 3}}, {"softmax bwd", {SMAX_BWD, 2}}, {"layernorm fwd", {LN_FWD, 3}},
+        {"layernorm bwd", {LN_BWD, 2}}, {"gelu", {GELU, 1}},           {"add", {ADD, 1}},
+        {"mse", {MSE, 1}}};
+    for (const auto &f : fns)
+      for (int cols : {64, 256, 1024}) shapes.push_back({f.first, f.second.first, 16, cols, 0, f.second.second});
+    shapes.push_back({"softmax fwd causal", SMAX_FWD, 128, 128, FLAG_CAUSAL, 3});
+    shapes.push_back({"softmax bwd causal", SMAX_BWD, 128, 128, FLAG_CAUSAL, 2});
+    std::printf("  %-20s %5s %5s %8s %9s %9s\n", "function", "rows", "cols", "cycles", "cyc/elem", "ideal");
     for (const Shape &s : shapes) {
       VecOp op;
       op.fn = uint8_t(s.fn);
@@ -1081,14 +1103,15 @@ struct Suite {
       uint32_t at = 100;
       for (int k = 0; k < 6; k++) {
         bool line_ref = (s.fn == LN_FWD && k == 5) || (s.fn == LN_BWD && k == 4);
-        op.r[k] = {at, uint16_t(line_ref ? 1 : lpr), uint8_t(s.fmt), 10};
+        op.r[k] = {at, uint16_t(line_ref ? 1 : lpr), 1, 10};
         at += uint32_t(s.rows) * (line_ref ? 1 : lpr) + 1;
         b->fill_ref(op.r[k], s.rows, s.cols, false, 1);
       }
       OpRun got = b->run(op, 0, 0, 0, -1, s.name);
-      double per_row = double(got.cycles) / s.rows;
-      std::printf("  %-20s %5d x %-5d %8llu cycles, %7.1f per row, %5.2f elements per cycle\n", s.name, s.rows,
-                  s.cols, (unsigned long long)got.cycles, per_row, double(s.rows) * s.cols / got.cycles);
+      double elems = double(s.rows) * s.cols;
+      std::printf("  %-20s %5d %5d %8llu %9.3f %9.3f\n", s.name, s.rows, s.cols, (unsigned long long)got.cycles,
+                  double(got.cycles) / elems, double(s.passes) / lanes);
+      if (b->errors()) break;
     }
     report("throughput", *b);
   }
