@@ -96,10 +96,17 @@ module snr_vec_wasm
   end
 
   // RSTD LINE
-  logic   [32:0] rstd_stored;
-  logic   [15:0] rstd_base_q;
-  wline_t        rstd_line;
-  logic          rstd_push;
+  // Only the first element of an rstd line is nonzero, so its queue holds
+  // the line address and that element alone.
+  typedef struct packed {
+    logic [15:0] line;
+    logic [31:0] data;
+  } rstd_entry_t;
+
+  logic        [32:0] rstd_stored;
+  logic        [15:0] rstd_base_q;
+  rstd_entry_t        rstd_entry;
+  logic               rstd_push;
 
   assign rstd_stored = store_q(rstd_value, rstd_fmt, rstd_frac);
   logic [31:0] rstd_bytes;
@@ -112,7 +119,7 @@ module snr_vec_wasm
     endcase
   end
 
-  assign rstd_line = '{line: rstd_base_q, data: LINE_BITS'(rstd_bytes)};
+  assign rstd_entry = '{line: rstd_base_q, data: rstd_bytes};
   assign rstd_push = rstd_valid && rstd_ready;
   assign rstd_sat  = rstd_push && rstd_stored[32];
 
@@ -126,19 +133,18 @@ module snr_vec_wasm
 
   // WRITE QUEUES
   // Queue 0 and 1 take lines from the lanes, queue 2 the rstd lines.
-  logic   [2:0]              q_in_valid;
-  logic   [2:0]              q_in_ready;
-  wline_t [2:0]              q_in;
-  logic   [2:0]              q_out_valid;
-  logic   [2:0]              q_pop;
-  wline_t                    q_out       [3];
-  logic   [2:0][COUNT_W-1:0] q_count;
+  logic        [2:0]              q_in_valid;
+  logic        [2:0]              q_in_ready;
+  logic        [2:0]              q_out_valid;
+  logic        [2:0]              q_pop;
+  wline_t                         q_out       [3];
+  rstd_entry_t                    rstd_out;
+  logic        [2:0][COUNT_W-1:0] q_count;
 
   assign q_in_valid = {rstd_valid, push};
-  assign q_in       = {rstd_line, push_line};
   assign rstd_ready = q_in_ready[2];
 
-  for (genvar q = 0; q < 3; q++) begin : g_queue
+  for (genvar q = 0; q < 2; q++) begin : g_queue
     snr_fifo #(
         .DEPTH(WR_DEPTH),
         .T    (wline_t)
@@ -147,13 +153,30 @@ module snr_vec_wasm
         .rst_n    (rst_n),
         .in_valid (q_in_valid[q]),
         .in_ready (q_in_ready[q]),
-        .in_data  (q_in[q]),
+        .in_data  (push_line[q]),
         .out_valid(q_out_valid[q]),
         .out_ready(q_pop[q]),
         .out_data (q_out[q]),
         .count    (q_count[q])
     );
   end
+
+  snr_fifo #(
+      .DEPTH(WR_DEPTH),
+      .T    (rstd_entry_t)
+  ) u_rstd_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (q_in_valid[2]),
+      .in_ready (q_in_ready[2]),
+      .in_data  (rstd_entry),
+      .out_valid(q_out_valid[2]),
+      .out_ready(q_pop[2]),
+      .out_data (rstd_out),
+      .count    (q_count[2])
+  );
+
+  assign q_out[2] = '{line: rstd_out.line, data: LINE_BITS'(rstd_out.data)};
 
   // LANE STALL
   // The lanes move only while queues 0 and 1 can take one more line. The
@@ -226,6 +249,6 @@ module snr_vec_wasm
   assign idle = (q_out_valid == '0);
 
   logic unused;
-  assign unused = ^{q_in_ready[1:0]};
+  assign unused = ^{q_in_ready[1:0], q_count[2]};
 
 endmodule
