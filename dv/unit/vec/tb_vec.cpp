@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -20,7 +21,7 @@ using namespace vecref;
 namespace {
 
 const uint64_t OP_WATCHDOG = 400000;  // cycles for one op
-const int RD_LAT = 4;
+int rd_lat = 4;  // scratchpad read latency of the model, +rdlat=N
 
 struct Rng {
   uint64_t s;
@@ -223,7 +224,7 @@ class Bench {
       check_line(top_->rd_line);
       std::vector<uint8_t> d(LINE);
       std::memcpy(d.data(), &mem_[size_t(top_->rd_line) * LINE], LINE);
-      rsp_q_.push_back({cycle_ + RD_LAT, d});
+      rsp_q_.push_back({cycle_ + uint64_t(rd_lat), d});
     }
     if (top_->wr_valid && top_->wr_ready) {
       if (!top_->wr_write || top_->wr_mask != ~0ull) fail("write is not a whole line");
@@ -1130,6 +1131,7 @@ int main(int argc, char **argv) {
     if (a.rfind("+lanes=", 0) == 0) lanes = std::atoi(a.c_str() + 7);
     if (a.rfind("+seed=", 0) == 0) seed = std::strtoull(a.c_str() + 6, nullptr, 0);
     if (a.rfind("+scale=", 0) == 0) scale = std::atoi(a.c_str() + 7);
+    if (a.rfind("+rdlat=", 0) == 0) rd_lat = std::max(1, std::atoi(a.c_str() + 7));
   }
   int lines = (lanes == 16) ? 32768 : 4096;
   std::printf("vector unit testbench: %d lanes, %d lines, seed %llu\n", lanes, lines, (unsigned long long)seed);
