@@ -40,7 +40,8 @@ a lane count times an element size always divides 64 bytes, a chunk never
 spans two lines.
 
 The read side walks the op ahead of the lanes and requests each line once,
-in the order the lanes will need it. Responses go into an eight-line queue,
+in the order the lanes will need it. Responses go into a queue of
+``SPAD_RD_LAT + 4`` lines (eight at a read latency of four),
 and each request reserves its place there before it is sent, because the
 read port has no backpressure. A loader moves lines from the queue into
 two-line holds, one per stream (refs ``r0``, ``r1`` and ``r2``) and one for
@@ -53,6 +54,8 @@ The lanes are one fixed pipeline of 20 stages. All stages move together on
 the ``adv`` signal, which drops only when the write queues are nearly full.
 Results leave the lanes in chunk order, are packed into whole lines and
 queued for the write port, one queue per output ref and one for rstd lines.
+An rstd line has a single nonzero element, so its queue holds only the line
+address and that element.
 
 Rows are taken in groups of ``ROW_SLOTS`` (4) consecutive rows, starting at
 the op's start row. Within a group the walk runs pass 0 of every row, then
@@ -328,24 +331,57 @@ ref of the same format) are fine.
 Measured throughput
 -------------------
 
-Cycles per op from the unit testbench with no backpressure, INT16 data,
-including op checks and drain:
+Cycles per element of one op of 16 rows, INT16 data, from the ``throughput``
+test of the unit testbench (``make -C dv/unit/vec run``, seed 1) with no
+backpressure, including op checks and drain. "Before" is the unit with one
+row at a time, "after" the row groups. The last column is one chunk a cycle
+in every pass.
 
-==============================  ===========  ============  ============
-shape (rows x cols)             small        large         large
-                                cycles/row   cycles/row    elements/cycle
-==============================  ===========  ============  ============
-LayerNorm fwd, 32 x 256         239          105           2.4
-LayerNorm bwd, 32 x 256         164          84            3.0
-softmax fwd causal, 32 x 128    75           49            2.6
-softmax bwd causal, 32 x 128    54           29            4.4
-GELU, 16 x 1024                 259          67            15.3
-add, 32 x 256                   65           17            14.7
-==============================  ===========  ============  ============
+===================  =====  ======  ======  ======  ============
+function             cols   small   small   large   one chunk a
+                            before  after   before  cycle, small
+                                                    / large
+===================  =====  ======  ======  ======  ============
+softmax fwd          64     1.309   0.793   0.391   0.750 / 0.188
+softmax fwd          256    0.890   0.761   0.198
+softmax fwd          1024   0.785   0.753   0.190
+softmax bwd          64     0.794   0.544   0.196   0.500 / 0.125
+softmax bwd          256    0.573   0.511   0.136
+softmax bwd          1024   0.518   0.503   0.128
+LayerNorm fwd        64     1.513   0.794   0.528   0.750 / 0.188
+LayerNorm fwd        256    0.941   0.761   0.230
+LayerNorm fwd        1024   0.798   0.753   0.221
+LayerNorm bwd        64     1.092   0.545   0.384   0.500 / 0.125
+LayerNorm bwd        256    0.648   0.511   0.202
+LayerNorm bwd        1024   0.537   0.503   0.191
+GELU, add, MSE       64     0.294   0.294   0.106   0.250 / 0.063
+GELU, add, MSE       256    0.261   0.261   0.073
+GELU, add, MSE       1024   0.253   0.253   0.065
+===================  =====  ======  ======  ======  ============
 
-Single-pass functions run near one chunk a cycle. Multi-pass functions pay
-the per-row scalar latency at each pass boundary (about 10 and 30 cycles),
-which dominates short rows.
+A causal softmax of 128 x 128 (the attention shape of the reference layer)
+went from 0.768 to 0.518 cycles per element forward and from 0.507 to 0.385
+backward in the small build. The unit testbench was not run in the large
+build for the row groups, so the large-build figures after the change are
+not measured.
+
+In the small build every multi-pass function now runs within 9% of one
+chunk a cycle on 64-element rows and within 3% on 256. What is left is the
+op checks and the pipeline drain at the end of the op, about 45 cycles,
+the same as for the single-pass functions. In the large build a 64-element
+row is four chunks per pass, so we expect the group's other rows not to
+cover the scalar latency there, and the per-row math to be busy for longer
+than the lanes on each row. LayerNorm forward in the large build is also
+bound by the read port in its last pass, because three INT16 streams need
+1.5 lines a cycle against one line a cycle.
+
+The top-level test ``perf_vec`` (``make perf``) measures the vector unit's
+busy cycles per element of the same functions on rows of 64, 256 and 1,024
+elements and checks every result against the model. It was run only in the
+small build here (``--test perf_vec`` with rows of 4), where it gave the
+same figures as the unit testbench within the shorter ops' fixed cost
+(softmax forward 0.918, 0.792 and 0.760 cycles per element at 64, 256 and
+1,024 elements). The large build that ``make perf`` uses was not run.
 
 Bound checker
 -------------
@@ -407,8 +443,15 @@ and random initial state. Tests:
 * reset at three points of an op, with every port checked idle in reset and
   an op offered in the first cycle after it
 
-Results: all 13 tests pass in both builds with seed 1, and with seeds 31 to
-40 at two to four times the default counts. Four one-line faults put into the RTL by hand (the
-rounding bit, the all-equal LayerNorm rule, the scalar wait of a pass, the
-sticky loss flag) were each caught by at least one test, the last one only
-after the zero-loss row was added.
+The scratchpad model answers reads a fixed number of cycles after the grant,
+four by default and set with ``+rdlat=N``. The unit depends on that latency
+only through the depth of its read queue, so any latency gives the same
+results.
+
+Results: all 13 tests pass in the small build with seed 1, and with seed 3
+at a read latency of seven. The large build was not run. A fault that halts the walk at a
+LayerNorm error before the earlier rows of the group have finished is
+caught by ``op_errors``. The four planted faults of the mutant table that sit
+in lines this version moved (in ``snr_vec_norm`` and ``snr_vec_lane``) were
+applied by hand at their new lines and each was caught by the small-build
+testbench. MUTRES
