@@ -16,7 +16,7 @@ module              job
 ==================  =========================================================
 ``snr_vec``         top, with the port list of ``u_vec`` in the block top
 ``snr_vec_ctrl``    op port, field and window checks, bank latch, response
-``snr_vec_walk``    row, pass and chunk walk, used twice
+``snr_vec_walk``    row group, pass and chunk walk, used twice
 ``snr_vec_rd``      read requests, response queue and per-stream line holds
 ``snr_vec_seq``     row sequencer: issues chunks into the lanes, handles stop
 ``snr_vec_lane``    one lane: load, pre-add, table lookup, three multipliers,
@@ -24,7 +24,8 @@ module              job
 ``snr_vec_tidx``    table index, interpolation fraction and range policy
 ``snr_vec_mul``     pipelined signed multiplier from 17 x 17 partial products
 ``snr_vec_red``     row reductions and the MSE loss register
-``snr_vec_norm``    per-row scalar math and the reciprocal and rsqrt lookups
+``snr_vec_norm``    per-row scalar math, the reciprocal and rsqrt lookups and
+                    the scalar slots
 ``snr_vec_tables``  table bank state, image load, reciprocal and rsqrt RAMs
 ``snr_vec_wasm``    write assembly and the write port
 ``snr_vec_pkg``     local types, function decode and fixed-point helpers
@@ -39,7 +40,8 @@ a lane count times an element size always divides 64 bytes, a chunk never
 spans two lines.
 
 The read side walks the op ahead of the lanes and requests each line once,
-in the order the lanes will need it. Responses go into an eight-line queue,
+in the order the lanes will need it. Responses go into a queue of
+``SPAD_RD_LAT + 4`` lines (eight at a read latency of four),
 and each request reserves its place there before it is sent, because the
 read port has no backpressure. A loader moves lines from the queue into
 two-line holds, one per stream (refs ``r0``, ``r1`` and ``r2``) and one for
@@ -52,13 +54,26 @@ The lanes are one fixed pipeline of 20 stages. All stages move together on
 the ``adv`` signal, which drops only when the write queues are nearly full.
 Results leave the lanes in chunk order, are packed into whole lines and
 queued for the write port, one queue per output ref and one for rstd lines.
+An rstd line has a single nonzero element, so its queue holds only the line
+address and that element.
+
+Rows are taken in groups of ``ROW_SLOTS`` (4) consecutive rows, starting at
+the op's start row. Within a group the walk runs pass 0 of every row, then
+pass 1 of every row, and so on, and the next group starts after the last
+pass of the last row. Both walks (reads and lane issue) use this order.
 
 A pass that needs per-row scalars (the max, a sum, mean, variance,
 reciprocal or rsqrt) waits at its first chunk until ``snr_vec_norm`` has
-computed them from the reductions of the pass before. The first pass of the
-next row does not need them, so it follows the last pass of the current row
-without a gap. The scalars of a row stay in their registers until every chunk
-that uses them has left the lanes.
+computed them from the reductions of that row's pass before. With the group
+order, the passes of the other rows of the group run while one row's
+reductions drain and its scalars are computed, so the lanes see no gap once
+the other rows' passes are longer than that latency (about 15 to 35 cycles).
+Each row keeps its scalars in slot ``row mod ROW_SLOTS``, and every lane
+stage that reads a scalar selects the slot of the chunk it holds. The chunk
+track of the sequencer carries the slot down the pipeline. A slot is written
+again only by the row four rows later, whose first result reaches the
+per-row math after every chunk of the earlier row has passed the stages
+that read that scalar.
 
 Passes
 ------
@@ -146,10 +161,12 @@ Stop and resume
 
 ``cp_vec_stop`` is sampled in every cycle from the one in which the op is
 taken, and once seen it holds for the rest of the op. It takes effect only
-where a row would start: every row already started completes with all its
-writes, and then the unit answers ``RSP_STOPPED`` with ``next`` set to the
-first row not started. If no row is left the answer is ``RSP_DONE``. A
-table load is one work unit and ignores stop.
+where a row group would start: every row already started completes with all
+its writes, and then the unit answers ``RSP_STOPPED`` with ``next`` set to the
+first row not started, which is the start row plus a multiple of four. If no
+row is left the answer is ``RSP_DONE``. A table load is one work unit and
+ignores stop. A stop therefore waits for up to four rows rather than one,
+about 3,100 cycles for 1,024-element LayerNorm rows in the small build.
 
 An op latches, for each table, the active bank of its class when it first
 starts. The banks travel in ``ctx``:
@@ -174,7 +191,11 @@ Errors during a run
 
 The only error found after the checks is ``v <= 0`` in LayerNorm forward.
 That row and the rows after it are not written (nor is that row's rstd), the
-rows before it are complete, and the answer is ``ERR_BAD_OP``.
+rows before it are complete, and the answer is ``ERR_BAD_OP``. The failing
+row may have rows of its own group before it whose last pass has not run
+yet. The per-row math drops every result after the error, and the lane walk
+stops only when it reaches the failing row's last pass, which comes after
+those rows' last passes.
 
 Saturation
 ~~~~~~~~~~
@@ -262,7 +283,11 @@ Per-row math
 
 ``snr_vec_norm`` computes one row's scalars at a time with a 48 x 33
 multiplier (``mean``, ``var``, ``m1``, ``m2``) and a lookup pipeline into the
-reciprocal or rsqrt RAM. It takes up to about 30 cycles per pass boundary.
+reciprocal or rsqrt RAM. Row results wait in a queue of ``ROW_SLOTS``
+entries, enough because a row has at most one result outstanding before its
+next pass. A result takes from 2 cycles (softmax max) to about 25 cycles
+(LayerNorm variance with the rsqrt lookup and the rstd store), so for short
+rows in the large build the per-row math, not the lanes, sets the rate.
 The normalizations follow the specification: ``p`` is a priority encode of
 ``S`` or ``v``, ``q`` a shift, and ``rstd`` a rounding shift or a saturating
 left shift of ``t``.
@@ -297,32 +322,66 @@ is the specification's ``floor((x + 2^(s-1)) / 2^s)``.
 Program rules
 -------------
 
-Rows overlap in the pipeline: the first pass of row ``r + 1`` may read
-before the last writes of row ``r`` land. An output row must therefore not
-share a line with an input row of a later row of the same op. In-place ops
-(an output ref equal to an input ref of the same format) are fine.
+Rows overlap in the pipeline: every pass of the later rows of a group, and
+the first pass of the next group, may read before the last writes of row
+``r`` land. An output row must therefore not share a line with an input row
+of a later row of the same op. In-place ops (an output ref equal to an input
+ref of the same format) are fine.
 
 Measured throughput
 -------------------
 
-Cycles per op from the unit testbench with no backpressure, INT16 data,
-including op checks and drain:
+Cycles per element of one op of 16 rows, INT16 data, from the ``throughput``
+test of the unit testbench (``make -C dv/unit/vec run``, seed 1) with no
+backpressure, including op checks and drain. "Before" is the unit with one
+row at a time, "after" the row groups. The last column is one chunk a cycle
+in every pass.
 
-==============================  ===========  ============  ============
-shape (rows x cols)             small        large         large
-                                cycles/row   cycles/row    elements/cycle
-==============================  ===========  ============  ============
-LayerNorm fwd, 32 x 256         239          105           2.4
-LayerNorm bwd, 32 x 256         164          84            3.0
-softmax fwd causal, 32 x 128    75           49            2.6
-softmax bwd causal, 32 x 128    54           29            4.4
-GELU, 16 x 1024                 259          67            15.3
-add, 32 x 256                   65           17            14.7
-==============================  ===========  ============  ============
+===================  =====  ======  ======  ======  ============
+function             cols   small   small   large   one chunk a
+                            before  after   before  cycle, small
+                                                    / large
+===================  =====  ======  ======  ======  ============
+softmax fwd          64     1.309   0.793   0.391   0.750 / 0.188
+softmax fwd          256    0.890   0.761   0.198
+softmax fwd          1024   0.785   0.753   0.190
+softmax bwd          64     0.794   0.544   0.196   0.500 / 0.125
+softmax bwd          256    0.573   0.511   0.136
+softmax bwd          1024   0.518   0.503   0.128
+LayerNorm fwd        64     1.513   0.794   0.528   0.750 / 0.188
+LayerNorm fwd        256    0.941   0.761   0.230
+LayerNorm fwd        1024   0.798   0.753   0.221
+LayerNorm bwd        64     1.092   0.545   0.384   0.500 / 0.125
+LayerNorm bwd        256    0.648   0.511   0.202
+LayerNorm bwd        1024   0.537   0.503   0.191
+GELU, add, MSE       64     0.294   0.294   0.106   0.250 / 0.063
+GELU, add, MSE       256    0.261   0.261   0.073
+GELU, add, MSE       1024   0.253   0.253   0.065
+===================  =====  ======  ======  ======  ============
 
-Single-pass functions run near one chunk a cycle. Multi-pass functions pay
-the per-row scalar latency at each pass boundary (about 10 and 30 cycles),
-which dominates short rows.
+A causal softmax of 128 x 128 (the attention shape of the reference layer)
+went from 0.768 to 0.518 cycles per element forward and from 0.507 to 0.385
+backward in the small build. The unit testbench was not run in the large
+build for the row groups, so the large-build figures after the change are
+not measured.
+
+In the small build every multi-pass function now runs within 9% of one
+chunk a cycle on 64-element rows and within 3% on 256. What is left is the
+op checks and the pipeline drain at the end of the op, about 45 cycles,
+the same as for the single-pass functions. In the large build a 64-element
+row is four chunks per pass, so we expect the group's other rows not to
+cover the scalar latency there, and the per-row math to be busy for longer
+than the lanes on each row. LayerNorm forward in the large build is also
+bound by the read port in its last pass, because three INT16 streams need
+1.5 lines a cycle against one line a cycle.
+
+The top-level test ``perf_vec`` (``make perf``) measures the vector unit's
+busy cycles per element of the same functions on rows of 64, 256 and 1,024
+elements and checks every result against the model. It was run only in the
+small build here (``--test perf_vec`` with rows of 4), where it gave the
+same figures as the unit testbench within the shorter ops' fixed cost
+(softmax forward 0.918, 0.792 and 0.760 cycles per element at 64, 256 and
+1,024 elements). The large build that ``make perf`` uses was not run.
 
 Bound checker
 -------------
@@ -336,8 +395,9 @@ Bound checker
   write, writes are whole lines, and every line is inside the op's window
 * a read response always finds room, the read reservation never passes the
   queue depth, and a lane line is pushed only into a queue with room
-* a chunk is issued only with its lines held, and a row result reaches the
-  per-row math only when it is idle
+* a chunk is issued only with its lines held, a row result always finds room
+  in the queue of the per-row math, and a pass takes its row's scalars only
+  when they are ready
 * no row accumulator add wraps (checked one bit wider), the MSE row sum is
   non-negative, the loss register never falls except at a training start and
   reads all ones while its flag is set, and a row's minimum is not above its
@@ -376,14 +436,22 @@ and random initial state. Tests:
   class, while a softmax is stopped; the resumed rows match its first image
 * ops needing tables never loaded, every bad header field, image entries
   past the window
-* field, class and window errors, and the LayerNorm ``v <= 0`` row
+* field, class and window errors, and the LayerNorm ``v <= 0`` row, also at
+  each place in a row group and after a start row
 * stops at random points of every multi-pass function, resumed with
   ``next`` and ``ctx``
 * reset at three points of an op, with every port checked idle in reset and
   an op offered in the first cycle after it
 
-Results: all 13 tests pass in both builds with seed 1, and with seeds 31 to
-40 at two to four times the default counts. Four one-line faults put into the RTL by hand (the
-rounding bit, the all-equal LayerNorm rule, the scalar wait of a pass, the
-sticky loss flag) were each caught by at least one test, the last one only
-after the zero-loss row was added.
+The scratchpad model answers reads a fixed number of cycles after the grant,
+four by default and set with ``+rdlat=N``. The unit depends on that latency
+only through the depth of its read queue, so any latency gives the same
+results.
+
+Results: all 13 tests pass in the small build with seed 1, and with seed 3
+at a read latency of seven. The large build was not run. A fault that halts the walk at a
+LayerNorm error before the earlier rows of the group have finished is
+caught by ``op_errors``. The four planted faults of the mutant table that sit
+in lines this version moved (in ``snr_vec_norm`` and ``snr_vec_lane``) were
+applied by hand at their new lines and each was caught by the small-build
+testbench. MUTRES
