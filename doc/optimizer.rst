@@ -14,24 +14,35 @@ Structure
 
 An op covers ``count`` elements in line groups of 32. A group is split into
 two slices of 16 elements, one INT32 line of each operand. The unit is a
-pipeline of four parts joined by small queues:
+pipeline of four parts:
 
-* The reader requests, slice by slice, the gradient line ``r0``, then the
-  accumulator or master line ``r1``, then (update only) the momentum line
-  ``r2``. Accumulate with FIRST set reads only ``r0``.
-* The read responses are gathered into a slice and queued (three slices).
+* The read walker requests, slice by slice, the gradient line ``r0``, then
+  the accumulator or master line ``r1``, then (update only) the momentum
+  line ``r2``. Accumulate with FIRST reads only ``r0``. The request is a
+  register loaded one line ahead from three line pointers, so the
+  scratchpad ready only enables flops and no address add sits behind the
+  request.
+* The read responses go, in order, into one line queue per operand.
 * Four lanes take a slice in four beats, four elements a beat. Each lane is
-  a ten-stage pipeline with four 32 x 32 multipliers, each split into four
-  17 x 17 partial products and a sum, so no stage holds more than one
-  multiply or one wide add.
-* The results are packed into lines and queued (three slices), and the
-  writer sends them to the scratchpad in order: the accumulator or new
+  a ten-stage pipeline with three 32 x 32 multipliers and one 32-bit
+  squarer, each split into partial products and a sum, so no stage holds
+  more than one multiply or one wide add. The rounding constant of
+  ``mulq`` is added in the sum of the partial products.
+* The lanes write each beat straight into one of two result slots, and the
+  write walker sends a full slot to the scratchpad: the accumulator or new
   master line, the new momentum line, and at the end of each group the
   working copy line, which holds all 32 elements of the group.
 
-Credits keep every queue from overflowing. A slice is read only when its
-slot in the read queue is free, and it enters the lanes only when a slot in
-the result queue is reserved for it, so the lanes never stall.
+A slice is read only when a slot in the line queues is free for it. The
+queues hold ``ceil((SPAD_RD_LAT + 10) / 4)`` slices (four in both builds),
+which covers the read latency, the lane issue and two cycles of arbitration
+delay, so reads keep pace with the lanes. Nothing in the unit depends on
+the read latency for correctness.
+
+Every lane stage moves only while ``advance`` is set. It is a register that
+the result slots clear when the next beat would find its slot still being
+written, so write backpressure stalls the lanes instead of being covered
+by reserved space.
 
 Ports
 -----
@@ -97,23 +108,41 @@ training job starts. The last addition of an op lands before its response.
 Operand overlap
 ---------------
 
-The reader runs ahead of the writer by up to three slices, so reads of a
-later group can be taken before the writes of an earlier group. The outputs
-of an op may therefore coincide exactly with its inputs (``r1`` read and
-written by accumulate, ``r3 = r1`` and ``r4 = r2`` for an in-place update),
-because each slice reads its own lines before it writes them. Any other
-overlap between an output array and an input array of the same op gives a
-result that depends on timing, and programs must avoid it.
+The read walker runs ahead of the write walker by up to four slices of
+reads and two result slots, so reads of a later group can be taken before
+the writes of an earlier group. The outputs of an op may therefore coincide
+exactly with its inputs (``r1`` read and written by accumulate, ``r3 = r1``
+and ``r4 = r2`` for an in-place update), because each slice reads its own
+lines before it writes them. Any other overlap between an output array and
+an input array of the same op gives a result that depends on timing, and
+programs must avoid it.
 
 Timing
 ------
 
 At 320 MHz every stage holds at most one 17 x 17 multiply, one 66-bit add
 or shift, or one add followed by a saturation compare. An error is answered
-three cycles after the op is taken. With no scratchpad backpressure an update of 1,024 elements (32 groups)
-takes 374 cycles from the accept to the response, 11.7 cycles a group. The
-limit is the three result slots against the round trip of a slice from the
-lanes through the writer, about 17 cycles.
+three cycles after the op is taken.
+
+With no scratchpad backpressure every op kind runs at the rate of its lanes,
+eight cycles a group. The read port then carries at most six lines a group
+and the write port five. The fixed cost of an op (checks, the first reads,
+the lane pipeline and the last writes) is about 25 cycles.
+
+======================  =============  ==============  =========================
+op, 128 groups          cycles/group   steady state    target
+======================  =============  ==============  =========================
+accumulate, FIRST       8.16           8.00            8.00
+accumulate              8.17           8.00            8.00
+update                  8.20           8.00            8.00
+======================  =============  ==============  =========================
+
+The figures come from the unit testbench (``make -C dv/unit/opt run``) with
+a read latency of four cycles. At six cycles they rise by 0.02 a group and
+the steady state stays at 8.00. Steady state is the difference between a
+128-group and a 64-group op. Before the lanes could stall, the lanes were
+issued only against three reserved result slots, and accumulate took 10.02
+and update 11.02 cycles a group in steady state.
 
 Assertions
 ----------
@@ -122,15 +151,17 @@ Assertions
 response per op, ``RSP_STOPPED`` only after stop, no scratchpad request while
 idle or in reset, held scratchpad requests that do not change, reads and
 writes inside the op's window, no empty write mask, no push into a full
-queue, and a norm register that only grows between training starts.
+line queue or metadata queue, no beat into a full result slot, writes only
+from a full slot, and a norm register that only grows between training
+starts.
 
 Verification
 ------------
 
 The unit testbench in ``dv/unit/opt`` is a C++ Verilator harness around
-``snr_opt`` with a scratchpad model that answers reads exactly four cycles
-after the handshake and takes writes under random backpressure on both
-ports. Every op is also run on the reference model (``dv/model``) over the
+``snr_opt`` with a scratchpad model that answers reads a fixed number of
+cycles after the handshake (four, or one to eight in the random phase) and
+takes writes under random backpressure on both ports. Every op is also run on the reference model (``dv/model``) over the
 same groups, and the whole scratchpad, the response, the norm register and
 its flag are compared after each op. It runs from random initial state with
 assertions on and seed 1. Its phases are:
@@ -148,6 +179,11 @@ assertions on and seed 1. Its phases are:
 * every error case;
 * ten resets in the middle of an update, each followed by an op presented in
   the first cycle after reset;
-* the rate measurement above.
+* the rate measurement above, which fails if any op kind is slower than
+  eight cycles a group in steady state.
+
+``make perf`` runs ``perf_opt_rate`` on the large build, which measures the
+same rates at the top level from the optimizer busy counter, with the
+operands brought in by DMA, and compares memory with the model.
 
 The testbench passes (``make -C dv/unit/opt run``).

@@ -13,6 +13,7 @@ common/snr_rr_arb.sv
 spad/snr_spad_bank.sv
 spad/snr_spad.sv
 opt/snr_opt_mul.sv
+opt/snr_opt_sq.sv
 opt/snr_opt_lane.sv
 opt/snr_opt_out.sv
 opt/snr_opt.sv

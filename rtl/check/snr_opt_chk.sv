@@ -21,14 +21,16 @@ module snr_opt_chk
     input logic        [63:0] opt_cp_norm,
     input logic               meta_push,
     input logic               meta_ready,
-    input logic               slice_push,
-    input logic               slice_ready,
+    input logic        [ 2:0] line_push,
+    input logic        [ 2:0] line_ready,
     input logic               res_meta_push,
     input logic               res_meta_ready,
     input logic               res_meta_pop,
     input logic               res_meta_valid,
-    input logic               out_push,
-    input logic               out_ready
+    input logic               beat_valid,
+    input logic               beat_slot_full,
+    input logic               write_valid,
+    input logic               write_slot_full
 );
 
   default clocking cb @(posedge clk);
@@ -129,14 +131,16 @@ module snr_opt_chk
   // The credits must keep every queue from overflowing.
   a_meta_room :
   assert property (meta_push |-> meta_ready);
-  a_slice_room :
-  assert property (slice_push |-> slice_ready);
+  a_line_room :
+  assert property ((line_push & ~line_ready) == '0);
   a_res_meta_room :
   assert property (res_meta_push |-> res_meta_ready);
   a_res_meta_there :
   assert property (res_meta_pop |-> res_meta_valid);
-  a_out_room :
-  assert property (out_push |-> out_ready);
+  a_beat_into_free_slot :
+  assert property (beat_valid |-> !beat_slot_full);
+  a_write_from_full_slot :
+  assert property (write_valid |-> write_slot_full);
 
   // NORM
   logic [63:0] norm_q;
@@ -180,12 +184,14 @@ bind snr_opt snr_opt_chk u_snr_opt_chk (
     .opt_cp_norm         (opt_cp_norm),
     .meta_push           (slice_take),
     .meta_ready          (meta_ready),
-    .slice_push          (asm_last),
-    .slice_ready         (slice_ready),
+    .line_push           (rsp_push),
+    .line_ready          (rsp_ready),
     .res_meta_push       (meta_pop),
     .res_meta_ready      (res_meta_ready),
     .res_meta_pop        (res_last),
     .res_meta_valid      (res_meta_valid),
-    .out_push            (u_out.push),
-    .out_ready           (u_out.entry_ready)
+    .beat_valid          (res_valid),
+    .beat_slot_full      (u_out.slot_full_q[u_out.fill_q]),
+    .write_valid         (opt_spad_w_req_valid),
+    .write_slot_full     (u_out.slot_full_q[u_out.drain_q])
 );

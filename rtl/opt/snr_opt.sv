@@ -36,10 +36,19 @@ module snr_opt
   localparam int unsigned LANES = 4;
   localparam int unsigned SLICE_ELEMS = 16;  // elements in one INT32 line
   localparam int unsigned BEATS = SLICE_ELEMS / LANES;
-  localparam int unsigned SLICE_DEPTH = 3;  // read slices buffered ahead of the lanes
-  localparam int unsigned OUT_DEPTH = 3;  // result slices between the lanes and the writes
+  localparam int unsigned LANE_STAGES = 10;
   localparam int unsigned OPERANDS = 6;
-  localparam int unsigned LEFT_W = 40;  // elements left, signed
+  localparam int unsigned READS = 3;  // g, accumulator or master, momentum
+
+  // A slice holds its read slot from its first request until its last beat
+  // enters the lanes: about SPAD_RD_LAT + 8 cycles. Two spare cycles cover a
+  // late grant, so reads keep pace with the lanes.
+  localparam int unsigned READ_LOOP = SPAD_RD_LAT + 10;
+  localparam int unsigned SLICE_DEPTH = (READ_LOOP + BEATS - 1) / BEATS;
+  localparam int unsigned CREDIT_W = $clog2(SLICE_DEPTH + 1);
+
+  // Slices between lane issue and the result slots.
+  localparam int unsigned RES_DEPTH = (LANE_STAGES + BEATS - 1) / BEATS;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -49,20 +58,10 @@ module snr_opt
     S_RESP
   } state_e;
 
-  // Read slice: the operand lines of 16 elements.
   typedef struct packed {
-    logic [LINE_BITS-1:0] g;
-    logic [LINE_BITS-1:0] x;
-    logic [LINE_BITS-1:0] v;
-  } slice_data_t;
-
-  typedef struct packed {
-    logic [4:0] elems;    // 1 to 16
-    logic       upper;    // second slice of its group
-    logic       last;     // last slice of its group
-    spad_line_t line_x;   // accumulator or new master
-    spad_line_t line_v;   // new momentum
-    spad_line_t line_wc;  // working copy
+    logic [4:0] elems;  // 1 to 16
+    logic       upper;  // second slice of its group
+    logic       last;   // last slice of its group
   } slice_meta_t;
 
 
@@ -113,20 +112,24 @@ module snr_opt
 
   // CHECKS
   // Every operand's whole footprint is checked, whatever the start group.
-  logic        [        28:0] lines32;
-  logic        [        27:0] lines16;
-  logic        [        27:0] groups;
-  logic        [OPERANDS-1:0] used;
-  logic        [OPERANDS-1:0] outside;
-  logic        [        32:0] last_line   [OPERANDS];
-  logic                       bad_q;
-  logic        [OPERANDS-1:0] outside_q;
-  logic        [        27:0] groups_q;
-  logic signed [  LEFT_W-1:0] left_init_q;
+  logic       [        28:0] lines32;
+  logic       [        27:0] lines16;
+  logic       [OPERANDS-1:0] used;
+  logic       [OPERANDS-1:0] outside;
+  logic       [        32:0] last_line     [OPERANDS];
+  logic       [        33:0] slices_left;
+  logic       [        31:0] start_lines;
+  logic                      bad_q;
+  logic       [OPERANDS-1:0] outside_q;
+  logic       [        27:0] groups_q;
+  logic                      rd_any_q;
+  logic       [        28:0] slices_left_q;
+  logic       [         4:0] last_elems_q;
+  spad_line_t                rd_line_init_q[   READS];
+  spad_line_t                wr_line_init_q[       3];
 
   assign lines32 = 29'((33'(op_count_q) + 33'd15) >> 4);
   assign lines16 = 28'((33'(op_count_q) + 33'd31) >> 5);
-  assign groups  = lines16;
   assign used    = op_update_q ? 6'b11_1111 : 6'b00_0011;
 
   for (genvar i = 0; i < OPERANDS; i++) begin : g_window
@@ -135,99 +138,101 @@ module snr_opt
                                     (last_line[i] > 33'(op_win_limit_q)));
   end
 
+  assign start_lines = {op_start_q[30:0], 1'b0};
+  assign slices_left = 34'(lines32) - {2'b00, start_lines};
+
+  // Line pointers are SPAD_LINE_W bits wide. They are used only when every
+  // footprint lies in the window, so no bit above them is lost.
   always_ff @(posedge clk) begin
     if (state_q == S_CHECK) begin
       bad_q       <= (op_subop_q > OPT_UPD) || (op_count_q == '0) ||
                      (op_update_q && (op_wfrac_q > 8'd16));
       outside_q <= outside;
-      groups_q <= groups;
-      left_init_q <= LEFT_W'(op_count_q) - (LEFT_W'(op_start_q) <<< 5);
+      groups_q <= lines16;
+      rd_any_q <= (op_start_q[31] == 1'b0) && !slices_left[33] && (slices_left != '0);
+      slices_left_q <= 29'(slices_left);
+      last_elems_q <= (op_count_q[3:0] == '0) ? 5'd16 : 5'(op_count_q[3:0]);
+      for (int i = 0; i < READS; i++) begin
+        rd_line_init_q[i] <= spad_line_t'(op_line_q[i] + start_lines);
+      end
+      wr_line_init_q[0] <= spad_line_t'((op_update_q ? op_line_q[3] : op_line_q[1]) + start_lines);
+      wr_line_init_q[1] <= spad_line_t'(op_line_q[4] + start_lines);
+      wr_line_init_q[2] <= spad_line_t'(op_line_q[5] + op_start_q);
     end
   end
 
-  // READER
+  // READ WALKER
+  // The request is a register loaded one line ahead, so the scratchpad ready
+  // only enables flops here and no address add sits behind the request.
   // Slices of 16 elements are read operand by operand: g, then the
   // accumulator or master, then the momentum.
-  logic                                    rd_active_q;  // groups still to be read
-  logic                                    rd_open_q;  // first line of a group presented
-  logic        [                     31:0] rd_group_q;
-  logic                                    rd_upper_q;
-  logic        [                      1:0] rd_operand_q;
-  logic signed [               LEFT_W-1:0] rd_left_q;
-  logic        [                      1:0] rd_operands;
-  logic                                    rd_group_start;
-  logic                                    rd_credit_ok;
-  logic                                    rd_valid;
-  logic                                    rd_fire;
-  logic                                    rd_slice_end;
-  spad_line_t                              rd_line;
-  logic        [                      2:0] rd_base_sel;
-  logic        [                     31:0] rd_offset;
-  logic        [$clog2(SLICE_DEPTH+1)-1:0] slice_credit_q;
-  logic                                    slice_take;
-  logic                                    stop_seen;
+  logic                      rd_active_q;  // lines still to be requested
+  logic       [        31:0] rd_group_q;  // first group not started
+  logic                      rd_upper_q;
+  logic       [         1:0] rd_operand_q;
+  logic       [        28:0] rd_left_q;  // slices still to be requested
+  spad_line_t                rd_line_q                                   [READS];
+  logic                      rd_req_valid_q;
+  spad_line_t                rd_req_line_q;
+  spad_line_t                rd_line;
+  logic       [         1:0] rd_operands;
+  logic                      rd_group_start;
+  logic                      rd_slice_end;
+  logic                      rd_last_slice;
+  logic                      rd_stop;
+  logic                      rd_can;
+  logic                      rd_load;
+  logic       [CREDIT_W-1:0] slice_credit_q;
+  logic                      slice_take;
 
   assign rd_operands = op_update_q ? 2'd3 : (op_first_q ? 2'd1 : 2'd2);
   assign rd_group_start = !rd_upper_q && (rd_operand_q == '0);
-  assign rd_credit_ok = (rd_operand_q != '0) || (slice_credit_q != '0);
-  assign stop_seen = cp_opt_stop && !rd_open_q;
+  assign rd_slice_end = (rd_operand_q == rd_operands - 2'd1);
+  assign rd_last_slice = rd_upper_q || (rd_left_q == 29'd1);
 
-  // A group, once its first line is presented, is read to its end, so a
-  // request is never withdrawn and a stop always lands on a group boundary.
-  assign rd_valid = (state_q == S_RUN) && rd_active_q && rd_credit_ok &&
-                    !(rd_group_start && stop_seen);
-  assign rd_fire = rd_valid && spad_opt_r_req_ready;
-  assign rd_slice_end = rd_fire && (rd_operand_q == rd_operands - 2'd1);
-
-  assign rd_base_sel = 3'(rd_operand_q);
-  assign rd_offset = {rd_group_q[30:0], rd_upper_q};
-  assign rd_line = spad_line_t'(op_line_q[rd_base_sel] + rd_offset);
-
-  always_comb begin
-    opt_spad_r_req       = '0;
-    opt_spad_r_req.line  = rd_line;
-    opt_spad_r_req.write = 1'b0;
-  end
-  assign opt_spad_r_req_valid = rd_valid;
-
-  logic rd_last_slice;
-  assign rd_last_slice = rd_upper_q || (rd_left_q <= LEFT_W'(SLICE_ELEMS));
+  // A group, once its first line is loaded, is read to its end, so a stop
+  // always lands on a group boundary.
+  assign rd_stop = (state_q == S_RUN) && rd_active_q && rd_group_start && cp_opt_stop;
+  assign rd_can  = (state_q == S_RUN) && rd_active_q && !rd_stop &&
+                   ((rd_operand_q != '0) || (slice_credit_q != '0));
+  assign rd_load = rd_can && (!rd_req_valid_q || spad_opt_r_req_ready);
+  assign slice_take = rd_load && (rd_operand_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_active_q  <= 1'b0;
-      rd_open_q    <= 1'b0;
-      rd_group_q   <= '0;
-      rd_upper_q   <= 1'b0;
-      rd_operand_q <= '0;
-      rd_left_q    <= '0;
+      rd_active_q    <= 1'b0;
+      rd_req_valid_q <= 1'b0;
+      rd_group_q     <= '0;
+      rd_upper_q     <= 1'b0;
+      rd_operand_q   <= '0;
+      rd_left_q      <= '0;
     end else if (state_q == S_DECIDE) begin
-      rd_active_q  <= (left_init_q > 0);
-      rd_open_q    <= 1'b0;
-      rd_group_q   <= op_start_q;
-      rd_upper_q   <= 1'b0;
-      rd_operand_q <= '0;
-      rd_left_q    <= left_init_q;
-    end else if (state_q == S_RUN) begin
-      if (rd_active_q && rd_group_start && stop_seen) begin
+      rd_active_q    <= rd_any_q;
+      rd_req_valid_q <= 1'b0;
+      rd_group_q     <= op_start_q;
+      rd_upper_q     <= 1'b0;
+      rd_operand_q   <= '0;
+      rd_left_q      <= slices_left_q;
+    end else begin
+      if (rd_stop) begin
         rd_active_q <= 1'b0;
       end
-      if (rd_valid && rd_group_start) begin
-        rd_open_q <= !spad_opt_r_req_ready;
+      if (rd_load) begin
+        rd_req_valid_q <= 1'b1;
+      end else if (spad_opt_r_req_ready) begin
+        rd_req_valid_q <= 1'b0;
       end
-      if (rd_fire) begin
+      if (rd_load) begin
         if (!rd_slice_end) begin
           rd_operand_q <= rd_operand_q + 2'd1;
         end else begin
           rd_operand_q <= '0;
-          rd_left_q    <= rd_left_q - LEFT_W'(SLICE_ELEMS);
+          rd_left_q    <= rd_left_q - 29'd1;
+          rd_upper_q   <= !rd_last_slice;
           if (rd_last_slice) begin
-            rd_upper_q <= 1'b0;
             rd_group_q <= rd_group_q + 32'd1;
-          end else begin
-            rd_upper_q <= 1'b1;
           end
-          if (rd_left_q <= LEFT_W'(SLICE_ELEMS)) begin
+          if (rd_left_q == 29'd1) begin
             rd_active_q <= 1'b0;
           end
         end
@@ -235,24 +240,48 @@ module snr_opt
     end
   end
 
-  // SLICE METADATA
-  slice_meta_t                             meta_in;
-  slice_meta_t                             meta_out;
-  logic                                    meta_valid;
-  logic                                    meta_ready;
-  logic                                    meta_pop;
-  logic        [$clog2(SLICE_DEPTH+1)-1:0] meta_count;
-
   always_comb begin
-    meta_in.elems   = (rd_left_q >= LEFT_W'(SLICE_ELEMS)) ? 5'(SLICE_ELEMS) : 5'(rd_left_q);
-    meta_in.upper   = rd_upper_q;
-    meta_in.last    = rd_last_slice;
-    meta_in.line_x  = spad_line_t'((op_update_q ? op_line_q[3] : op_line_q[1]) + rd_offset);
-    meta_in.line_v  = spad_line_t'(op_line_q[4] + rd_offset);
-    meta_in.line_wc = spad_line_t'(op_line_q[5] + rd_group_q);
+    case (rd_operand_q)
+      2'd0:    rd_line = rd_line_q[0];
+      2'd1:    rd_line = rd_line_q[1];
+      default: rd_line = rd_line_q[2];
+    endcase
   end
 
-  assign slice_take = rd_fire && (rd_operand_q == '0);
+  always_ff @(posedge clk) begin
+    if (rd_load) begin
+      rd_req_line_q <= rd_line;
+    end
+    for (int i = 0; i < READS; i++) begin
+      if (state_q == S_DECIDE) begin
+        rd_line_q[i] <= rd_line_init_q[i];
+      end else if (rd_load && (rd_operand_q == 2'(i))) begin
+        rd_line_q[i] <= rd_line + 1'b1;
+      end
+    end
+  end
+
+
+  always_comb begin
+    opt_spad_r_req       = '0;
+    opt_spad_r_req.line  = rd_req_line_q;
+    opt_spad_r_req.write = 1'b0;
+  end
+  assign opt_spad_r_req_valid = rd_req_valid_q;
+
+  // SLICE METADATA
+  slice_meta_t                meta_in;
+  slice_meta_t                meta_out;
+  logic                       meta_valid;
+  logic                       meta_ready;
+  logic                       meta_pop;
+  logic        [CREDIT_W-1:0] meta_count;
+
+  always_comb begin
+    meta_in.elems = (rd_left_q == 29'd1) ? last_elems_q : 5'(SLICE_ELEMS);
+    meta_in.upper = rd_upper_q;
+    meta_in.last  = rd_last_slice;
+  end
 
   snr_fifo #(
       .DEPTH(SLICE_DEPTH),
@@ -269,73 +298,64 @@ module snr_opt
       .count    (meta_count)
   );
 
-  // READ ASSEMBLY
-  // Responses return in request order, so a count of lines places each one.
-  logic        [                      1:0] asm_index_q;
-  logic        [            LINE_BITS-1:0] asm_line_q  [2];
-  logic                                    asm_last;
-  slice_data_t                             asm_slice;
-  slice_data_t                             slice_out;
-  logic                                    slice_valid;
-  logic                                    slice_ready;
-  logic        [$clog2(SLICE_DEPTH+1)-1:0] slice_count;
-
-  assign asm_last = spad_opt_r_rsp_valid && (asm_index_q == rd_operands - 2'd1);
+  // READ DATA
+  // Responses return in request order, so a count of lines sends each one to
+  // the queue of its operand.
+  logic [          1:0] rsp_operand_q;
+  logic [    READS-1:0] rsp_push;
+  logic [    READS-1:0] rsp_ready;
+  logic [    READS-1:0] rsp_valid;
+  logic [LINE_BITS-1:0] rsp_line      [READS];
+  logic [ CREDIT_W-1:0] rsp_count     [READS];
+  logic                 slice_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      asm_index_q <= '0;
+      rsp_operand_q <= '0;
     end else if (state_q == S_DECIDE) begin
-      asm_index_q <= '0;
+      rsp_operand_q <= '0;
     end else if (spad_opt_r_rsp_valid) begin
-      asm_index_q <= asm_last ? 2'd0 : asm_index_q + 2'd1;
+      rsp_operand_q <= (rsp_operand_q == rd_operands - 2'd1) ? 2'd0 : rsp_operand_q + 2'd1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (spad_opt_r_rsp_valid && !asm_last) begin
-      asm_line_q[asm_index_q[0]] <= spad_opt_r_rsp_data;
-    end
+  for (genvar i = 0; i < READS; i++) begin : g_read
+    assign rsp_push[i] = spad_opt_r_rsp_valid && (rsp_operand_q == 2'(i));
+
+    snr_fifo #(
+        .DEPTH(SLICE_DEPTH),
+        .WIDTH(LINE_BITS)
+    ) u_line_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (rsp_push[i]),
+        .in_ready (rsp_ready[i]),
+        .in_data  (spad_opt_r_rsp_data),
+        .out_valid(rsp_valid[i]),
+        .out_ready(meta_pop),
+        .out_data (rsp_line[i]),
+        .count    (rsp_count[i])
+    );
   end
 
   always_comb begin
-    asm_slice.g = asm_line_q[0];
-    asm_slice.x = asm_line_q[1];
-    asm_slice.v = spad_opt_r_rsp_data;
     case (rd_operands)
-      2'd1: asm_slice.g = spad_opt_r_rsp_data;
-      2'd2: asm_slice.x = spad_opt_r_rsp_data;
-      default: ;
+      2'd1:    slice_valid = rsp_valid[0];
+      2'd2:    slice_valid = rsp_valid[1];
+      default: slice_valid = rsp_valid[2];
     endcase
   end
 
-  snr_fifo #(
-      .DEPTH(SLICE_DEPTH),
-      .T    (slice_data_t)
-  ) u_slice_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (asm_last),
-      .in_ready (slice_ready),
-      .in_data  (asm_slice),
-      .out_valid(slice_valid),
-      .out_ready(meta_pop),
-      .out_data (slice_out),
-      .count    (slice_count)
-  );
-
   // LANE ISSUE
-  // A slice enters the lanes only when a result slot is reserved for it, so
-  // the results never wait for the write port inside the lanes.
-  logic [      $clog2(BEATS)-1:0] beat_q;
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_credit_q;
-  logic                           out_pop;
-  logic                           lane_go;
-  logic                           slice_start;
+  // Every lane stage moves only with advance, a register that the result
+  // slots clear when the next beat would find no free slot.
+  logic [$clog2(BEATS)-1:0] beat_q;
+  logic                     advance;
+  logic                     lane_go;
+  logic                     out_empty;
 
-  assign slice_start = slice_valid && (beat_q == '0) && (out_credit_q != '0);
-  assign lane_go     = slice_start || (beat_q != '0);
-  assign meta_pop    = lane_go && (beat_q == BEATS[$clog2(BEATS)-1:0] - 1'b1);
+  assign lane_go  = advance && ((slice_valid && (beat_q == '0)) || (beat_q != '0));
+  assign meta_pop = lane_go && (beat_q == BEATS[$clog2(BEATS)-1:0] - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,15 +367,9 @@ module snr_opt
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slice_credit_q <= ($clog2(SLICE_DEPTH + 1))'(SLICE_DEPTH);
-      out_credit_q   <= ($clog2(OUT_DEPTH + 1))'(OUT_DEPTH);
-    end else begin
-      if (slice_take != meta_pop) begin
-        slice_credit_q <= meta_pop ? slice_credit_q + 1'b1 : slice_credit_q - 1'b1;
-      end
-      if (slice_start != out_pop) begin
-        out_credit_q <= out_pop ? out_credit_q + 1'b1 : out_credit_q - 1'b1;
-      end
+      slice_credit_q <= CREDIT_W'(SLICE_DEPTH);
+    end else if (slice_take != meta_pop) begin
+      slice_credit_q <= meta_pop ? slice_credit_q + 1'b1 : slice_credit_q - 1'b1;
     end
   end
 
@@ -363,8 +377,7 @@ module snr_opt
   logic        [      6:0] gs_shift;
   logic        [      4:0] wc_shift;
   logic        [LANES-1:0] lane_valid;
-  logic signed [     31:0] lane_acc   [LANES];
-  logic signed [     31:0] lane_w     [LANES];
+  logic signed [     31:0] lane_x     [LANES];
   logic signed [     31:0] lane_v     [LANES];
   logic signed [     15:0] lane_wc    [LANES];
   logic        [     63:0] lane_sq    [LANES];
@@ -380,6 +393,7 @@ module snr_opt
     snr_opt_lane u_lane (
         .clk      (clk),
         .rst_n    (rst_n),
+        .advance  (advance),
         .update   (op_update_q),
         .first    (op_first_q),
         .scale    (cfg_scale_q),
@@ -389,12 +403,11 @@ module snr_opt
         .wc_shift (wc_shift),
         .valid_s0 (lane_go),
         .elem_s0  (5'(elem) < meta_out.elems),
-        .g_s0     (slice_out.g[32*elem+:32]),
-        .x_s0     (slice_out.x[32*elem+:32]),
-        .v_s0     (slice_out.v[32*elem+:32]),
+        .g_s0     (rsp_line[0][32*elem+:32]),
+        .x_s0     (rsp_line[1][32*elem+:32]),
+        .v_s0     (rsp_line[2][32*elem+:32]),
         .valid_s10(lane_valid[l]),
-        .acc_s10  (lane_acc[l]),
-        .w_s10    (lane_w[l]),
+        .x_s10    (lane_x[l]),
         .v_s10    (lane_v[l]),
         .wc_s10   (lane_wc[l]),
         .sq_s10   (lane_sq[l]),
@@ -410,13 +423,13 @@ module snr_opt
   logic                                  res_meta_valid;
   logic                                  res_last;
   logic        [      $clog2(BEATS)-1:0] res_beat_q;
-  logic        [$clog2(OUT_DEPTH+1)-1:0] res_meta_count;
+  logic        [$clog2(RES_DEPTH+1)-1:0] res_meta_count;
 
-  assign res_valid = lane_valid[0];
+  assign res_valid = advance && lane_valid[0];
   assign res_last  = res_valid && (res_beat_q == BEATS[$clog2(BEATS)-1:0] - 1'b1);
 
   snr_fifo #(
-      .DEPTH(OUT_DEPTH),
+      .DEPTH(RES_DEPTH),
       .T    (slice_meta_t)
   ) u_res_meta_fifo (
       .clk      (clk),
@@ -439,25 +452,25 @@ module snr_opt
   end
 
   snr_opt_out #(
-      .LANES    (LANES),
-      .OUT_DEPTH(OUT_DEPTH)
+      .LANES(LANES)
   ) u_out (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .start               (state_q == S_DECIDE),
       .update              (op_update_q),
+      .line_x_init         (wr_line_init_q[0]),
+      .line_v_init         (wr_line_init_q[1]),
+      .line_wc_init        (wr_line_init_q[2]),
       .res_valid           (res_valid),
       .res_beat            (res_beat_q),
-      .res_meta_elems      (res_meta.elems),
-      .res_meta_upper      (res_meta.upper),
-      .res_meta_last       (res_meta.last),
-      .res_meta_line_x     (res_meta.line_x),
-      .res_meta_line_v     (res_meta.line_v),
-      .res_meta_line_wc    (res_meta.line_wc),
-      .lane_acc            (lane_acc),
-      .lane_w              (lane_w),
+      .res_elems           (res_meta.elems),
+      .res_upper           (res_meta.upper),
+      .res_last            (res_meta.last),
+      .lane_x              (lane_x),
       .lane_v              (lane_v),
       .lane_wc             (lane_wc),
-      .out_pop             (out_pop),
+      .out_room            (advance),
+      .out_empty           (out_empty),
       .opt_spad_w_req_valid(opt_spad_w_req_valid),
       .spad_opt_w_req_ready(spad_opt_w_req_ready),
       .opt_spad_w_req      (opt_spad_w_req)
@@ -523,11 +536,8 @@ module snr_opt
   // SEQUENCE
   logic drained;
 
-  assign drained = !rd_active_q && (slice_credit_q == ($clog2(
-      SLICE_DEPTH + 1
-  ))'(SLICE_DEPTH)) && (out_credit_q == ($clog2(
-      OUT_DEPTH + 1
-  ))'(OUT_DEPTH)) && (norm_valid_q == '0);
+  assign drained = !rd_active_q && !rd_req_valid_q && (slice_credit_q == CREDIT_W'(SLICE_DEPTH)) &&
+                   (res_meta_count == '0) && out_empty && (norm_valid_q == '0);
 
   unit_rsp_t rsp_q;
 
@@ -580,7 +590,7 @@ module snr_opt
   // left to the checker.
   logic unused;
   assign unused = ^{cp_opt_op.cls, cp_opt_op.ctx, op_body.rsvd, op_body.r0.fmt, op_body.r0.pitch,
-                    meta_valid, meta_ready, meta_count, slice_ready, slice_count, res_meta_ready,
-                    res_meta_valid, res_meta_count, lane_valid[LANES-1:1]};
+                    meta_valid, meta_ready, meta_count, rsp_ready, rsp_count[0], rsp_count[1],
+                    rsp_count[2], res_meta_ready, res_meta_valid, lane_valid[LANES-1:1]};
 
 endmodule

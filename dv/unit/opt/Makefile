@@ -13,6 +13,7 @@ SOURCES := \
   $(RTL)/common/snr_pkg.sv \
   $(RTL)/common/snr_fifo.sv \
   $(RTL)/opt/snr_opt_mul.sv \
+  $(RTL)/opt/snr_opt_sq.sv \
   $(RTL)/opt/snr_opt_lane.sv \
   $(RTL)/opt/snr_opt_out.sv \
   $(RTL)/opt/snr_opt.sv \

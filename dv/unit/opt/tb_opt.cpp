@@ -21,7 +21,7 @@ namespace {
 using snr::OpLine;
 using snr::OptOp;
 
-constexpr int kReadLatency = 4;
+constexpr int kReadLatency = 4;  // cycles from the read handshake to its data
 constexpr uint32_t kLines = snr::kSmallBuild.spad_bytes / snr::kLineBytes;
 constexpr int kDone = 0;
 constexpr int kStopped = 1;
@@ -59,6 +59,7 @@ class Bench {
   uint64_t cycle() const { return cycle_; }
   double read_rate = 1.0;
   double write_rate = 1.0;
+  int read_latency = kReadLatency;
 
   void error(const std::string& what) {
     if (errors_ < 20) std::printf("ERROR cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), what.c_str());
@@ -78,7 +79,7 @@ class Bench {
     if (top_->r_valid && top_->r_ready) {
       if (top_->r_write) error("write on the read port");
       Read r;
-      r.due = cycle_ + kReadLatency;
+      r.due = cycle_ + read_latency;
       std::memcpy(r.data.data(), &mem_[size_t(top_->r_line) * 64], 64);
       reads_.push_back(r);
     }
@@ -357,6 +358,7 @@ void directed_counts(Bench& bench) {
 void random_ops(Bench& bench, int ops) {
   for (int i = 0; i < ops; i++) {
     if (i % 20 == 0) {
+      bench.read_latency = 1 + static_cast<int>(bench.next() % 8);
       bench.read_rate = 0.3 + 0.7 * bench.uniform();
       bench.write_rate = 0.3 + 0.7 * bench.uniform();
       random_config(bench);
@@ -373,6 +375,7 @@ void random_ops(Bench& bench, int ops) {
 
 // Stops at random times, each followed by the resumed op.
 void stops(Bench& bench, int ops) {
+  bench.read_latency = kReadLatency;
   bench.read_rate = 0.8;
   bench.write_rate = 0.8;
   for (int i = 0; i < ops; i++) {
@@ -485,15 +488,44 @@ void saturation_sources(Bench& bench) {
   }
 }
 
+// Cycles per group of each op kind with no backpressure. The difference
+// between a long and a short op removes the fixed start and drain, and it
+// must not exceed the eight cycles that four lanes need for 32 elements.
 void rate(Bench& bench) {
+  constexpr uint32_t kShort = 64;
+  constexpr uint32_t kLong = 128;
+  constexpr double kLaneCycles = 32.0 / 4.0;
+  struct Kind {
+    const char* name;
+    bool update;
+    bool first;
+  };
+  const Kind kinds[] = {{"accumulate, first", false, true}, {"accumulate", false, false}, {"update", true, false}};
   bench.read_rate = 1.0;
   bench.write_rate = 1.0;
   bench.config(655, 58982, 65536);
-  Placed p = make_op(bench, true, 1024, 0, false);
-  Response r = bench.run(p.line, 0, p.win_base, p.win_limit, -1, limit_for(p.groups));
-  bench.compare(p.line, 0, p.win_base, p.win_limit, r, "rate");
-  std::printf("update of 1024 elements: %llu cycles, %.2f cycles per group\n",
-              static_cast<unsigned long long>(r.cycles), double(r.cycles) / p.groups);
+  for (int latency : {kReadLatency, kReadLatency + 2}) {
+    bench.read_latency = latency;
+    for (const Kind& kind : kinds) {
+      uint64_t cycles[2] = {0, 0};
+      for (int size = 0; size < 2; size++) {
+        uint32_t groups = size ? kLong : kShort;
+        Placed p = make_op(bench, kind.update, 32 * groups, 0, false);
+        OptOp op = snr::decode_opt(p.line.data());
+        op.hdr.flags = kind.first ? snr::FLAG_FIRST : 0;
+        p.line = snr::encode(op);
+        Response r = bench.run(p.line, 0, p.win_base, p.win_limit, -1, limit_for(p.groups));
+        bench.compare(p.line, 0, p.win_base, p.win_limit, r, kind.name);
+        cycles[size] = r.cycles;
+      }
+      double steady = double(cycles[1] - cycles[0]) / (kLong - kShort);
+      std::printf("rate %-18s latency %d: %llu cycles for %u groups (%.2f a group), %.2f a group in steady state\n",
+                  kind.name, latency, static_cast<unsigned long long>(cycles[1]), kLong, double(cycles[1]) / kLong,
+                  steady);
+      if (steady > kLaneCycles) bench.error(std::string("rate of ") + kind.name + " below the lane rate");
+    }
+  }
+  bench.read_latency = kReadLatency;
 }
 
 }  // namespace
