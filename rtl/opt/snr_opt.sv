@@ -39,6 +39,8 @@ module snr_opt
   localparam int unsigned LANE_STAGES = 10;
   localparam int unsigned OPERANDS = 6;
   localparam int unsigned READS = 3;  // g, accumulator or master, momentum
+  localparam int unsigned WRITES = 3;  // accumulator or master, momentum, working copy
+  localparam int unsigned LEFT_W = 40;  // elements left, signed
 
   // A slice holds its read slot from its first request until its last beat
   // enters the lanes: about SPAD_RD_LAT + 8 cycles. Two spare cycles cover a
@@ -64,7 +66,6 @@ module snr_opt
     logic       last;   // last slice of its group
   } slice_meta_t;
 
-
   // OP REGISTERS
   state_e             state_q;
   op_opt_t            op_body;
@@ -73,7 +74,9 @@ module snr_opt
   logic               op_first_q;
   logic        [ 7:0] op_subop_q;
   logic        [31:0] op_count_q;
-  logic        [31:0] op_line_q      [OPERANDS];
+  logic        [28:0] op_lines32_q;  // INT32 lines of one operand
+  logic        [27:0] op_lines16_q;  // INT16 lines, also the groups
+  logic        [31:0] op_line_q                                     [OPERANDS];
   logic        [ 7:0] op_gfrac_q;
   logic        [ 7:0] op_wfrac_q;
   logic        [31:0] op_start_q;
@@ -93,6 +96,8 @@ module snr_opt
       op_update_q    <= (cp_opt_op.op.hdr.subop == OPT_UPD);
       op_first_q     <= cp_opt_op.op.hdr.flags[OP_FLAG_FIRST];
       op_count_q     <= op_body.count;
+      op_lines32_q   <= 29'((33'(op_body.count) + 33'd15) >> 4);
+      op_lines16_q   <= 28'((33'(op_body.count) + 33'd31) >> 5);
       op_line_q[0]   <= op_body.r0.line;
       op_line_q[1]   <= op_body.r1.line;
       op_line_q[2]   <= op_body.r2.line;
@@ -112,34 +117,27 @@ module snr_opt
 
   // CHECKS
   // Every operand's whole footprint is checked, whatever the start group.
-  logic       [        28:0] lines32;
-  logic       [        27:0] lines16;
-  logic       [OPERANDS-1:0] used;
-  logic       [OPERANDS-1:0] outside;
-  logic       [        32:0] last_line     [OPERANDS];
-  logic       [        33:0] slices_left;
-  logic       [        31:0] start_lines;
-  logic                      bad_q;
-  logic       [OPERANDS-1:0] outside_q;
-  logic       [        27:0] groups_q;
-  logic                      rd_any_q;
-  logic       [        28:0] slices_left_q;
-  logic       [         4:0] last_elems_q;
-  spad_line_t                rd_line_init_q[   READS];
-  spad_line_t                wr_line_init_q[       3];
+  logic        [OPERANDS-1:0] used;
+  logic        [OPERANDS-1:0] outside;
+  logic        [        32:0] last_line     [OPERANDS];
+  logic        [        31:0] start_lines;
+  logic                       bad_q;
+  logic        [OPERANDS-1:0] outside_q;
+  logic        [        27:0] groups_q;
+  logic signed [  LEFT_W-1:0] left_q;
+  logic        [         4:0] last_elems_q;
+  spad_line_t                 rd_line_init_q[   READS];
+  spad_line_t                 wr_line_init_q[  WRITES];
 
-  assign lines32 = 29'((33'(op_count_q) + 33'd15) >> 4);
-  assign lines16 = 28'((33'(op_count_q) + 33'd31) >> 5);
-  assign used    = op_update_q ? 6'b11_1111 : 6'b00_0011;
+  assign used = op_update_q ? 6'b11_1111 : 6'b00_0011;
 
   for (genvar i = 0; i < OPERANDS; i++) begin : g_window
-    assign last_line[i] = 33'(op_line_q[i]) + ((i == 5) ? 33'(lines16) : 33'(lines32));
+    assign last_line[i] = 33'(op_line_q[i]) + ((i == 5) ? 33'(op_lines16_q) : 33'(op_lines32_q));
     assign outside[i] = used[i] && ((op_line_q[i] < 32'(op_win_base_q)) ||
                                     (last_line[i] > 33'(op_win_limit_q)));
   end
 
   assign start_lines = {op_start_q[30:0], 1'b0};
-  assign slices_left = 34'(lines32) - {2'b00, start_lines};
 
   // Line pointers are SPAD_LINE_W bits wide. They are used only when every
   // footprint lies in the window, so no bit above them is lost.
@@ -148,9 +146,8 @@ module snr_opt
       bad_q       <= (op_subop_q > OPT_UPD) || (op_count_q == '0) ||
                      (op_update_q && (op_wfrac_q > 8'd16));
       outside_q <= outside;
-      groups_q <= lines16;
-      rd_any_q <= (op_start_q[31] == 1'b0) && !slices_left[33] && (slices_left != '0);
-      slices_left_q <= 29'(slices_left);
+      groups_q <= op_lines16_q;
+      left_q <= LEFT_W'(op_count_q) - (LEFT_W'(op_start_q) <<< 5);
       last_elems_q <= (op_count_q[3:0] == '0) ? 5'd16 : 5'(op_count_q[3:0]);
       for (int i = 0; i < READS; i++) begin
         rd_line_init_q[i] <= spad_line_t'(op_line_q[i] + start_lines);
@@ -207,12 +204,12 @@ module snr_opt
       rd_operand_q   <= '0;
       rd_left_q      <= '0;
     end else if (state_q == S_DECIDE) begin
-      rd_active_q    <= rd_any_q;
+      rd_active_q    <= (left_q > 0);
       rd_req_valid_q <= 1'b0;
       rd_group_q     <= op_start_q;
       rd_upper_q     <= 1'b0;
       rd_operand_q   <= '0;
-      rd_left_q      <= slices_left_q;
+      rd_left_q      <= 29'((left_q + LEFT_W'(SLICE_ELEMS - 1)) >> 4);
     end else begin
       if (rd_stop) begin
         rd_active_q <= 1'b0;
@@ -260,7 +257,6 @@ module snr_opt
       end
     end
   end
-
 
   always_comb begin
     opt_spad_r_req       = '0;
