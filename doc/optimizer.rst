@@ -44,6 +44,36 @@ the result slots clear when the next beat would find its slot still being
 written, so write backpressure stalls the lanes instead of being covered
 by reserved space.
 
+Storage and arithmetic widths
+-----------------------------
+
+The flop arrays are sized from their traffic, and none is over 4,096 bits,
+so the unit needs no RAM macro:
+
+=====================  ===============================  ===========
+array                  size                             bits
+=====================  ===============================  ===========
+read line queues       3 operands x 4 lines x 512       3 x 2,048
+result slots           2 x (512 + 512 + 256)            2,560
+working copy, lower    one half line                    256
+slice metadata         4 + 3 entries of 7 bits          49
+=====================  ===============================  ===========
+
+The read queues hold a line per operand, not an assembled slice, so a
+response goes straight into its queue. The result slots hold only the half
+of the working copy line that a slice produces, and the lower half of a
+group is kept from the first slot when that slot is written out.
+
+The multipliers take 32-bit operands, because ``g``, ``v``, ``v'`` and the
+three configuration values are full Q16.16 or INT32 words. Each is split
+into a signed high half and an unsigned low half, and the low x low product
+is an unsigned 16 x 16 multiply. A ``mulq`` multiplier adds ``2^15`` in its
+partial-product sum and passes on bits 63 to 16 only, so no separate
+rounding add is needed. ``gs^2`` is formed by a squarer with three partial
+products, because both cross products of a square are equal. Each lane
+carries one 32-bit value for the accumulator or the master through its
+stages, since an op needs only one of them.
+
 Ports
 -----
 
@@ -123,6 +153,18 @@ Timing
 At 320 MHz every stage holds at most one 17 x 17 multiply, one 66-bit add
 or shift, or one add followed by a saturation compare. An error is answered
 three cycles after the op is taken.
+
+Both scratchpad requests leave the unit from flops. The read request (valid
+and line) is a register, and the write request is a slot register selected
+by the write walker's state. The scratchpad readies only enable flops, and
+the counters and pointers they enable are formed from registers in the
+cycle before. The operand line counts are registered when the op is taken,
+so the window check is one add and a compare. The small-build synthesis in
+the implementation note found the worst path of the block from the old read
+operand select through a ripple-carry address add and the scratchpad
+arbiter back into ``rd_group_q``. That path no longer exists in the unit.
+A unit synthesis (``make synth-small.snr_opt``) of this version has not
+been run, so no slack or cell count of it is given here.
 
 With no scratchpad backpressure every op kind runs at the rate of its lanes,
 eight cycles a group. The read port then carries at most six lines a group

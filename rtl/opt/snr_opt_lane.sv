@@ -179,6 +179,7 @@ module snr_opt_lane (
   logic               v_over;
   logic signed [31:0] v_s5_q;
   logic signed [31:0] x_s5_q;
+  logic signed [31:0] gs_s5_q;
   logic               sat_s5_q;
 
   assign v_sum  = 33'(muv_s4_q) + 33'(gs_s4_q);
@@ -187,6 +188,7 @@ module snr_opt_lane (
   always_ff @(posedge clk) begin
     if (en[4]) begin
       x_s5_q   <= x_s4_q;
+      gs_s5_q  <= gs_s4_q;
       sat_s5_q <= sat_s4_q || (update && (v_over || muv_sat_s4_q || gs_sat_s4_q));
       if (v_sum > 33'(MAX32)) begin
         v_s5_q <= MAX32;
@@ -198,17 +200,8 @@ module snr_opt_lane (
     end
   end
 
-  // S5-S6: GS SQUARED, S6-S7: LR x V'
-  logic [63:0] gs_sq_s6;
+  // S6-S7: LR x V'
   logic signed [63:0] lrv_s7;
-
-  snr_opt_sq u_sq_gs (
-      .clk  (clk),
-      .en_s0(en[4]),
-      .en_s1(en[5]),
-      .a_s0 (gs_s4_q),
-      .sq_s2(gs_sq_s6)
-  );
 
   snr_opt_mul #(
       .ROUND(1'b1)
@@ -223,23 +216,25 @@ module snr_opt_lane (
 
   logic signed [31:0] v_s6_q;
   logic signed [31:0] x_s6_q;
+  logic signed [31:0] gs_s6_q;
   logic               sat_s6_q;
   logic signed [31:0] v_s7_q;
   logic signed [31:0] x_s7_q;
+  logic signed [31:0] gs_s7_q;
   logic               sat_s7_q;
-  logic        [63:0] sq_s7_q;
 
   always_ff @(posedge clk) begin
     if (en[5]) begin
       v_s6_q   <= v_s5_q;
       x_s6_q   <= x_s5_q;
+      gs_s6_q  <= gs_s5_q;
       sat_s6_q <= sat_s5_q;
     end
     if (en[6]) begin
       v_s7_q   <= v_s6_q;
       x_s7_q   <= x_s6_q;
+      gs_s7_q  <= gs_s6_q;
       sat_s7_q <= sat_s6_q;
-      sq_s7_q  <= gs_sq_s6;
     end
   end
 
@@ -249,7 +244,7 @@ module snr_opt_lane (
   logic signed [31:0] v_s8_q;
   logic signed [31:0] x_s8_q;
   logic               sat_s8_q;
-  logic        [63:0] sq_s8_q;
+  logic signed [31:0] gs_s8_q;
 
   assign lrv_round = lrv_s7[63:16];
 
@@ -257,7 +252,7 @@ module snr_opt_lane (
     if (en[7]) begin
       v_s8_q  <= v_s7_q;
       x_s8_q  <= x_s7_q;
-      sq_s8_q <= sq_s7_q;
+      gs_s8_q <= gs_s7_q;
       if (lrv_round > 48'(MAX32)) begin
         lrv_s8_q <= MAX32;
         sat_s8_q <= sat_s7_q || update;
@@ -276,14 +271,12 @@ module snr_opt_lane (
   logic signed [31:0] x_s9_q;
   logic               sat_s9_q;
   logic signed [31:0] v_s9_q;
-  logic        [63:0] sq_s9_q;
 
   assign w_diff = 33'(x_s8_q) - 33'(lrv_s8_q);
 
   always_ff @(posedge clk) begin
     if (en[8]) begin
-      v_s9_q  <= v_s8_q;
-      sq_s9_q <= sq_s8_q;
+      v_s9_q <= v_s8_q;
       if (!update) begin
         x_s9_q   <= x_s8_q;
         sat_s9_q <= sat_s8_q;
@@ -300,9 +293,20 @@ module snr_opt_lane (
     end
   end
 
+  // S9-S10: GS SQUARED
+  // The square is formed late, so the lane carries gs instead of its square.
+  logic [63:0] sq_q;
+
+  snr_opt_sq u_sq_gs (
+      .clk  (clk),
+      .en_s0(en[8]),
+      .en_s1(en[9]),
+      .a_s0 (gs_s8_q),
+      .sq_s2(sq_q)
+  );
+
   // S10: WORKING COPY
   logic               sat_q;
-  logic        [63:0] sq_q;
   logic signed [32:0] wc_round;
   logic signed [32:0] wc_shifted;
 
@@ -313,7 +317,6 @@ module snr_opt_lane (
     if (en[9]) begin
       v_s10 <= v_s9_q;
       x_s10 <= x_s9_q;
-      sq_q  <= sq_s9_q;
       if (wc_shifted > 33'(MAX16)) begin
         wc_s10 <= MAX16;
         sat_q  <= sat_s9_q || update;
