@@ -172,7 +172,7 @@ and the write port five. The fixed cost of an op (checks, the first reads,
 the lane pipeline and the last writes) is about 25 cycles.
 
 ======================  =============  ==============  =========================
-op, 128 groups          cycles/group   steady state    target
+op, 128 groups          cycles/group   steady state    lane limit
 ======================  =============  ==============  =========================
 accumulate, FIRST       8.16           8.00            8.00
 accumulate              8.17           8.00            8.00
@@ -182,9 +182,10 @@ update                  8.20           8.00            8.00
 The figures come from the unit testbench (``make -C dv/unit/opt run``) with
 a read latency of four cycles. At six cycles they rise by 0.02 a group and
 the steady state stays at 8.00. Steady state is the difference between a
-128-group and a 64-group op. Before the lanes could stall, the lanes were
-issued only against three reserved result slots, and accumulate took 10.02
-and update 11.02 cycles a group in steady state.
+128-group and a 64-group op. The earlier design, which issued a slice to
+the lanes only against one of three reserved result slots, measured 10.02
+cycles a group for accumulate and 11.02 for update in steady state on the
+same testbench.
 
 Assertions
 ----------
@@ -226,6 +227,8 @@ assertions on and seed 1. Its phases are:
 
 ``make perf`` runs ``perf_opt_rate`` on the large build, which measures the
 same rates at the top level from the optimizer busy counter, with the
-operands brought in by DMA, and compares memory with the model.
+operands brought in by DMA, compares memory with the model, and fails if
+any op kind is slower than eight cycles a group in steady state. It has not
+yet been run on the large build, so no figure from it is given here.
 
 The testbench passes (``make -C dv/unit/opt run``).

@@ -366,6 +366,13 @@ Test plan
        or INT16 operands and INT32 output for A^T x B). Utilization is
        512^3 / (ARRAY^2 x GEMM busy cycles) and must reach 85%.
      - full-rate corner turn in each mode
+   * - ``perf_opt_rate``
+     - perf
+     - Accumulate, accumulate with FIRST and update over 64 and 128 groups
+       from the optimizer busy cycles. The difference must be at most eight
+       cycles a group, the rate of four lanes, and memory must match the
+       model.
+     - optimizer at its lane rate
 
 The testbench pieces have a check of their own (``selftest``) that needs no
 RTL: random legal traffic against the memory model, each protocol rule
