@@ -6,8 +6,7 @@ program: accumulate, which adds a micro-batch gradient into the INT32
 gradient accumulator, and update, which applies scaled SGD with momentum to
 a Q16.16 master and writes the new master, the new momentum and the INT16
 working copy. The arithmetic is the one in the interface specification,
-section "Optimizer arithmetic". This note covers how the unit walks its
-operands, the choices the specification leaves to the unit, and its timing.
+section "Optimizer arithmetic".
 
 Structure
 ---------
