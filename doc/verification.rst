@@ -375,6 +375,13 @@ Test plan
      - small
      - The same at 16 ARRAY x 16 ARRAY x 2 ARRAY in the small build.
      - INT32 output at full rate from K = 2 x ARRAY
+   * - ``perf_opt_rate``
+     - perf
+     - Accumulate, accumulate with FIRST and update over 64 and 128 groups
+       from the optimizer busy cycles. The difference must be at most eight
+       cycles a group, the rate of four lanes, and memory must match the
+       model.
+     - optimizer at its lane rate
 
 The testbench pieces have a check of their own (``selftest``) that needs no
 RTL: random legal traffic against the memory model, each protocol rule

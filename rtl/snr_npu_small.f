@@ -16,6 +16,7 @@ spad/snr_spad_bank.sv
 spad/snr_spad.sv
 spad/snr_spad_fence.sv
 opt/snr_opt_mul.sv
+opt/snr_opt_sq.sv
 opt/snr_opt_lane.sv
 opt/snr_opt_out.sv
 opt/snr_opt.sv
