@@ -1,0 +1,204 @@
+#include <algorithm>
+#include <cstdio>
+
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr unsigned kEntrySource = 6;  // scratch, 8 MiB
+constexpr unsigned kEntrySink = 7;  // scratch, 8 MiB
+constexpr uint64_t kSource = 0x0100'0000, kSink = 0x0200'0000;
+constexpr uint32_t kRegionSize = 0x0080'0000;
+constexpr unsigned kBurstLimit = 16;  // bursts in flight per direction
+constexpr double kPeakBytes = 16.0;  // one 128-bit beat a cycle
+constexpr double kMargin = 0.9;
+
+constexpr unsigned kShortOps = 16;
+constexpr uint32_t kShortOpBytes = 4096;
+
+struct Shape {
+  const char* name;
+  uint32_t row_bytes;
+  uint32_t mem_pitch;
+  uint16_t rows;
+  unsigned ops;  // the move is split into this many ops, one after another
+};
+
+// One op of each shape moves `total` bytes. The 2-D shapes leave a gap of
+// one row between memory rows. The last shape is a run of short
+// contiguous ops with nothing between them.
+std::vector<Shape> shapes(uint32_t total) {
+  return {
+      {"contiguous", 0x8000, 0x8000, static_cast<uint16_t>(total / 0x8000), 1},
+      {"rows of 64 B", 64, 128, static_cast<uint16_t>(total / 64), 1},
+      {"rows of 256 B", 256, 512, static_cast<uint16_t>(total / 256), 1},
+      {"rows of 4 KB", 4096, 8192, static_cast<uint16_t>(total / 4096), 1},
+      {"16 ops of 4 KB", kShortOpBytes, kShortOpBytes, 1, kShortOps},
+  };
+}
+
+uint16_t spad_pitch(const Shape& shape) { return static_cast<uint16_t>(row_lines(shape.row_bytes, SNR_FMT_INT8)); }
+
+// Memory that answers every address and data beat at once and returns read
+// data and write responses exactly `latency` cycles after the address or the
+// last W beat.
+void fixed_latency(Harness& h, unsigned latency) {
+  AxiMemConfig& c = h.env.mem.config();
+  c.ar_ready_pct = c.aw_ready_pct = c.w_ready_pct = 100;
+  c.r_valid_pct = c.b_valid_pct = 100;
+  c.r_lat_min = c.r_lat_max = latency;
+  c.b_lat_min = c.b_lat_max = latency;
+}
+
+// What 16 bursts of one shape can carry over the latency, capped at one
+// beat a cycle.
+double burst_bound(const Shape& shape, unsigned latency) {
+  const double burst = std::min<uint32_t>(shape.row_bytes, kBurstLimit * kBeatBytes);
+  return std::min(kPeakBytes, kBurstLimit * burst / latency);
+}
+
+struct Setup {
+  Layout layout;
+  uint32_t total;
+  uint32_t load_line, store_line;
+};
+
+Setup setup(Harness& h) {
+  Setup s;
+  s.layout = common_setup(h);
+  h.expect_eq(h.tt_program(kEntrySource, SNR_TT_KIND_SCRATCH, kSource, 0, kRegionSize), SNR_TT_OK, "source entry");
+  h.expect_eq(h.tt_program(kEntrySink, SNR_TT_KIND_SCRATCH, kSink, 0, kRegionSize), SNR_TT_OK, "sink entry");
+  const uint32_t window = s.layout.train_limit - s.layout.train_data;
+  s.total = std::min<uint32_t>(0x20000, window / 2 * SNR_LINE_BYTES) & ~uint32_t{0x7FFF};
+  s.load_line = s.layout.train_data;
+  s.store_line = s.load_line + s.total / SNR_LINE_BYTES;
+  h.mem_load(kSource, random_bytes(h.rng, 2 * s.total));
+  return s;
+}
+
+enum class Mix { kLoad, kStore, kBoth };
+
+// One job of one load, one store, or a load and an independent store with
+// no wait between them. The figure is the payload over the DMA busy cycles.
+double run(Harness& h, const Setup& s, const Shape& shape, unsigned latency, Mix mix) {
+  fixed_latency(h, latency);
+  const uint16_t pitch = spad_pitch(shape);
+  const uint32_t op_lines = shape.rows * pitch;
+  const uint64_t op_span = uint64_t{shape.mem_pitch} * shape.rows;
+  Program p;
+  uint64_t bytes = 0;
+  for (unsigned op = 0; op < shape.ops; ++op) {
+    if (mix != Mix::kStore) {
+      p.load(0, kEntrySource, op * op_span, shape.mem_pitch, shape.row_bytes, shape.rows, s.load_line + op * op_lines,
+             pitch);
+      bytes += uint64_t{shape.row_bytes} * shape.rows;
+    }
+    if (mix != Mix::kLoad) {
+      p.store(0, kEntrySink, op * op_span, shape.mem_pitch, shape.row_bytes, shape.rows, s.store_line + op * op_lines,
+              pitch);
+      bytes += uint64_t{shape.row_bytes} * shape.rows;
+    }
+  }
+  p.end();
+
+  h.reg_write(SNR_REG_STATS_CLEAR, 1);
+  const uint64_t slot = run_program(h, SNR_CLASS_TRAIN, p, s.layout.train_prog, kTrainImage, 4000000);
+  h.expect_status(slot, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, std::string(shape.name) + " job");
+  const uint64_t busy = h.stat(SNR_STAT_DMA_BUSY);
+  return busy ? double(bytes) / double(busy) : 0.0;
+}
+
+void report(Harness& h, Mix mix) {
+  const char* mix_name = mix == Mix::kLoad ? "load" : mix == Mix::kStore ? "store" : "load and store";
+  const Setup s = setup(h);
+  if (mix != Mix::kLoad) {
+    // Fill the store source from memory first, outside the measurement.
+    fixed_latency(h, 50);
+    Program fill;
+    fill.load(0, kEntrySource, s.total, SNR_LINE_BYTES, SNR_LINE_BYTES, static_cast<uint16_t>(s.total / SNR_LINE_BYTES),
+              s.store_line, 1);
+    fill.end();
+    run_program(h, SNR_CLASS_TRAIN, fill, s.layout.train_prog, kTrainImage, 4000000);
+  }
+  for (const unsigned latency : {50u, 200u}) {
+    for (const Shape& shape : shapes(s.total)) {
+      const double rate = run(h, s, shape, latency, mix);
+      const double bound = burst_bound(shape, latency);
+      const double want = (mix == Mix::kBoth ? 2.0 : 1.0) * kMargin * bound;
+      std::printf("  %s, %s, latency %u: %.2f bytes/cycle (16-burst bound %.2f per direction)\n", mix_name, shape.name,
+                  latency, rate, bound);
+      h.note(std::string(mix_name) + ", " + shape.name + ", latency " + std::to_string(latency) + ": " +
+             std::to_string(rate) + " bytes/cycle");
+      h.expect(rate >= want, std::string(mix_name) + ", " + shape.name + ", latency " + std::to_string(latency) +
+                                 ": " + std::to_string(rate) + " bytes/cycle, below " + std::to_string(want));
+    }
+  }
+  h.finish();
+}
+
+// A contiguous load and then a store under a GEMM that the wait masks let
+// run at the same time. The GEMM reads two scratchpad lines and writes one
+// in most cycles, so the DMA meets bank conflicts on both of its ports.
+void beside_gemm(Harness& h) {
+  const Setup s = setup(h);
+  const Shape shape = shapes(s.total).front();
+  const uint16_t size = static_cast<uint16_t>(h.build.array * 8);
+  const uint16_t a_lines = static_cast<uint16_t>(row_lines(size, SNR_FMT_INT16));
+  const uint16_t b_lines = static_cast<uint16_t>(row_lines(size, SNR_FMT_INT8));
+  const uint32_t la = s.store_line + s.total / SNR_LINE_BYTES, lb = la + size * a_lines, lc = lb + size * b_lines;
+  const uint64_t a_offset = 4 * uint64_t{s.total}, b_offset = a_offset + uint64_t{size} * size * 2;
+  h.mem_load(kSource + a_offset, random_elems(h.rng, size_t{size} * size, SNR_FMT_INT16, -300, 300));
+  h.mem_load(kSource + b_offset, random_elems(h.rng, size_t{size} * size, SNR_FMT_INT8, -128, 127));
+
+  fixed_latency(h, 50);
+  Program fill;
+  fill.load(0, kEntrySource, s.total, SNR_LINE_BYTES, SNR_LINE_BYTES, static_cast<uint16_t>(s.total / SNR_LINE_BYTES),
+            s.store_line, 1);
+  fill.load(0, kEntrySource, a_offset, size * 2, size * 2, size, la, a_lines);
+  fill.load(0, kEntrySource, b_offset, size, size, size, lb, b_lines);
+  fill.end();
+  run_program(h, SNR_CLASS_TRAIN, fill, s.layout.train_prog, kTrainImage, 4000000);
+
+  for (const unsigned latency : {50u, 200u}) {
+    fixed_latency(h, latency);
+    GemmArgs g;
+    g.mode = SNR_GEMM_AB;
+    g.m = g.n = g.k = size;
+    g.m0 = 1;
+    g.out_fmt = SNR_FMT_INT16;
+    g.out_shift = 12;
+    g.a = ref(la, a_lines, SNR_FMT_INT16);
+    g.b = ref(lb, b_lines, SNR_FMT_INT8, 1);
+    g.c = ref(lc, a_lines, SNR_FMT_INT16);
+    const uint16_t pitch = spad_pitch(shape);
+    Program p;
+    p.gemm(0, g);
+    p.load(0, kEntrySource, 0, shape.mem_pitch, shape.row_bytes, shape.rows, s.load_line, pitch);
+    p.store(0, kEntrySink, 0, shape.mem_pitch, shape.row_bytes, shape.rows, s.store_line, pitch);
+    p.end();
+
+    h.reg_write(SNR_REG_STATS_CLEAR, 1);
+    const uint64_t slot = run_program(h, SNR_CLASS_TRAIN, p, s.layout.train_prog, kTrainImage, 4000000);
+    h.expect_status(slot, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "DMA beside a GEMM");
+    const uint64_t busy = h.stat(SNR_STAT_DMA_BUSY), gemm = h.stat(SNR_STAT_GEMM_BUSY);
+    const double rate = busy ? double(2 * s.total) / double(busy) : 0.0;
+    std::printf("  load and store beside a %u^3 GEMM, latency %u: %.2f bytes/cycle, DMA busy %llu, GEMM busy %llu cycles\n",
+                size, latency, rate, static_cast<unsigned long long>(busy), static_cast<unsigned long long>(gemm));
+    h.note("beside a GEMM, latency " + std::to_string(latency) + ": " + std::to_string(rate) + " bytes/cycle");
+    h.expect(rate >= kMargin * kPeakBytes, "beside a GEMM, latency " + std::to_string(latency) + ": " +
+                                               std::to_string(rate) + " bytes/cycle, below " +
+                                               std::to_string(kMargin * kPeakBytes));
+  }
+  h.finish();
+}
+
+}  // namespace
+
+SNR_TEST(perf_dma_beside_gemm, kGroupPerf, 40000000) { beside_gemm(h); }
+SNR_TEST(perf_dma_load, kGroupPerf, 40000000) { report(h, Mix::kLoad); }
+SNR_TEST(perf_dma_store, kGroupPerf, 40000000) { report(h, Mix::kStore); }
+SNR_TEST(perf_dma_both, kGroupPerf, 40000000) { report(h, Mix::kBoth); }
+
+}  // namespace tb
