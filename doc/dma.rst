@@ -21,16 +21,19 @@ The unit is five modules:
   burst a cycle.
 * ``snr_dma_rd`` issues read bursts, tracks them in order, assembles
   returned beats into scratchpad lines and writes them.
-* ``snr_dma_wr`` issues write bursts, reads the scratchpad lines they need,
-  sends the W beats and tracks B responses per class.
+* ``snr_dma_wr`` queues store bursts, reads the scratchpad lines they
+  need, issues the write bursts, sends the W beats and tracks B responses
+  per class.
 * ``snr_dma_ctl`` turns control requests into bursts and answers them.
 
 Data bursts come from the address generator and control bursts from the
 control engine. Both enter the same AR and AW output registers, and a
-control burst wins when both are ready. Every burst that enters an output
-register is pushed at the same time into the queue that follows it to its
-last data beat (reads) or its B response (writes). These queues are 16
-deep, so they set the limit of 16 read and 16 write bursts in flight.
+control burst wins when both are ready. A store burst first waits in a
+queue of four in the write engine (see "Stores"). Every burst that enters
+an output register is pushed at the same time into the queue that follows
+it to its last data beat (reads) or its B response (writes). These queues
+are 16 deep, so they set the limit of 16 read and 16 write bursts in
+flight.
 
 ::
 
@@ -166,12 +169,22 @@ been taken by the scratchpad.
 Stores
 ------
 
-For each store burst the write engine reads the lines that the burst
-touches (at most four), through a line queue of eight. Read data has no
-backpressure, so a line is requested only with a queue slot reserved for
-it. A line shared by the two bursts of a 4 KB split is read once for each.
-W beats carry full strobes, except the last beat of a row, whose strobes
-cover only the row's bytes.
+Store bursts from the address generator enter a queue of four in the
+write engine, and the lines that each burst touches (at most four) are
+requested from the scratchpad as it enters. The burst leaves the queue for
+the AW register when one of the 16 write slots is free. When 16 writes are
+open, a B response frees a slot and the next burst's lines are already
+read, so the scratchpad latency is not part of the write loop. Without the
+queue, rows of one or two beats lost about 13% against 16 bursts at a
+memory latency of 50 cycles.
+
+Lines go through a line queue of eight. Read data has no backpressure, so
+a line is requested only with a queue slot reserved for it. A line shared
+by the two bursts of a 4 KB split is read once for each. Nothing in the
+unit depends on the scratchpad read latency (``SPAD_RD_LAT``), which only
+has to stay well below the 32 beats that eight lines hold. W beats carry
+full strobes, except the last beat of a row, whose strobes cover only the
+row's bytes.
 
 W beats follow the order in which bursts entered the AW register. They do
 not wait for ``AWREADY``, so W can be accepted before its AW. A store
@@ -196,7 +209,17 @@ unit then answers ``RSP_STOPPED`` with ``next`` set to that position:
   responses are not waited for. A write error among them sets the class
   flag only, as described under "Errors during a move".
 
-If every burst of the op had been issued when stop was seen, the op runs to
+A store can have bursts in its queue that have not been sent. Under a stop
+the queue sends no burst that starts on a line boundary. The first such
+burst and every burst behind it are dropped with their scratchpad lines,
+and the op stops at that burst's start. A queued burst that continues a
+line after a 4 KB split is sent whole first, so the op then stops at the
+line boundary where that burst ends, one burst later than the address
+generator alone would. It waits for a free write slot like any burst. The
+lines read for dropped bursts are discarded once every W beat of the sent
+bursts has gone, before the op answers.
+
+If every burst of the op had been sent when stop was seen, the op runs to
 its end and answers done, a store after its last B response. A stop seen
 before the first burst gives ``next`` equal to the start. The checks and the
 table resolution are done first, so an op with a fault answers the error
@@ -340,6 +363,9 @@ Assertions
   reserved slots,
 * the per-class write counts against the bursts presented on AW, and the
   pending outputs against those counts,
+* no store burst sent after the queue has dropped bursts at a stop, the
+  stop point on a line boundary, and no store answer while a burst waits
+  in the queue or dropped lines remain,
 * nothing valid and no ready during reset.
 
 Verification
@@ -351,8 +377,9 @@ on every wait. Its memory is the project's AXI memory model, which adds
 random latency and backpressure, returns responses in order, injects error
 responses on chosen ranges, writes memory only when it sends the B
 response, and checks the AXI rules again. The scratchpad model answers a
-read exactly four cycles after its grant and applies random backpressure
-on both ports. Expected results come from an independent model of the DMA
+read ``SPAD_RD_LAT`` cycles after its grant, a value it reads from the
+design's package, plus an extra delay that one test sets, and applies
+random backpressure on both ports. Expected results come from an independent model of the DMA
 and table rules in the testbench (``ref_dma.cpp``).
 
 =================  ======================================================================
@@ -373,12 +400,24 @@ control            descriptor fetches, status writes in every lane, preloads acr
                    4 KB, errors on each
 overtake           a fetch behind 16 open reads, a status write behind 16 open writes,
                    a preload beside a load
-throughput         the rates above and the start latencies
+throughput         the rates under "Timing" and the start latencies
 reset_traffic      reset with 16 reads, 16 writes and a fetch open, an op in the first
                    cycle after reset
+streaming          loads and stores of rows of 17, 100, 255, 1,000 and 4,100 bytes,
+                   each row 16 bytes further into a line so rows cross 4 KB inside
+                   lines, with a memory that never stalls at latencies of 50 and 200
+                   cycles and a scratchpad 8 cycles slower than the design's; bursts
+                   and data checked, 16 bursts open, and at most 10% plus 40 cycles
+                   over an ideal manager with 16 bursts in flight
+streamed_stop      a stop with 16 bursts open in such a move at a latency of 200,
+                   both directions, partial result and resumed result checked
+stop_queued        a stop while store bursts wait in the queue behind 16 open writes
+                   with slow B responses, with and without a 4 KB split inside the
+                   last sent line, the stop point, the bursts sent and a later store
+                   checked
 =================  ======================================================================
 
-All eleven tests pass (``make -C dv/unit/dma run``). They were also
+All fourteen tests pass (``make -C dv/unit/dma run``, part of ``make test``). They were also
 checked against faults planted one at a time in a copy of the design (tail
 masking, write strobes, the load and store completion rules, the response
 split between runs, 4 KB splitting, control priority, flag clearing, the

@@ -67,7 +67,13 @@ module snr_dma_chk
     input logic [              1:0] dma_cp_wr_pending,
     input logic [BURST_COUNT_W-1:0] wr_class_count   [2],
     input logic                     dma_cp_beat,
-    input logic                     line_in_ready
+    input logic                     line_in_ready,
+
+    // STORE QUEUE
+    input logic          op_store,
+    input logic          op_answer,
+    input logic          wr_data_issue,
+    input dma_wr_state_t wr_state
 );
 
   localparam int unsigned OPEN_W = 6;
@@ -333,12 +339,22 @@ module snr_dma_chk
   a_spad_reads_reserved :
   assert property (spad_reads_q <= 4'(LINE_SLOTS));
 
+  // STORE QUEUE
+  // Bursts behind a stop point are dropped, never sent, and a store answers
+  // only once none waits for AW and their lines are gone.
+  a_cut_sends_nothing :
+  assert property (wr_state.cut |-> !wr_data_issue);
+  a_cut_on_line :
+  assert property (wr_state.cut |-> wr_state.offset[LINE_OFFSET_W-1:0] == '0);
+  a_store_answer_settled :
+  assert property (op_answer && op_store |-> wr_state.settled);
+
   // STATISTICS
   a_beat_from_data :
   assert property (dma_cp_beat |-> $past(r_hs || w_hs));
 
   logic unused_rsp;
-  assign unused_rsp = ^{dma_cp_rsp.ctx, dma_cp_rsp.sat};
+  assign unused_rsp = ^{dma_cp_rsp.ctx, dma_cp_rsp.sat, wr_state.row};
 
   // COVERAGE
   c_reads_full :
@@ -347,6 +363,8 @@ module snr_dma_chk
   cover property (writes_open_q == OPEN_W'(MAX_BURSTS));
   c_stopped :
   cover property (dma_cp_rsp_valid && dma_cp_rsp.status == RSP_STOPPED);
+  c_store_cut :
+  cover property (dma_cp_rsp_valid && dma_cp_rsp.status == RSP_STOPPED && wr_state.cut);
   c_ar_at_page_end :
   cover property (ar_hs && (13'(m_axi_araddr[11:0]) + 13'({m_axi_arlen[4:0] + 5'd1, 4'h0})) == 13'h1000);
 
@@ -409,5 +427,9 @@ bind snr_dma snr_dma_chk u_snr_dma_chk (
     .dma_cp_wr_pending   (dma_cp_wr_pending),
     .wr_class_count      (wr_class_count),
     .dma_cp_beat         (dma_cp_beat),
-    .line_in_ready       (u_wr.line_in_ready)
+    .line_in_ready       (u_wr.line_in_ready),
+    .op_store            (op_store),
+    .op_answer           (u_op.answer),
+    .wr_data_issue       (wr_data_issue),
+    .wr_state            (wr_state)
 );

@@ -89,57 +89,59 @@ module snr_dma
 );
 
   // OP FRONT END TO ADDRESS GENERATOR
-  logic                           agen_load;
-  logic                           agen_clear;
-  job_class_e                     agen_cls;
-  logic       [        ROW_W-1:0] agen_rows;
-  logic       [  ROW_BYTES_W-1:0] agen_row_bytes;
-  logic       [             31:0] agen_mem_pitch;
-  logic       [             15:0] agen_spad_pitch;
-  logic       [        ROW_W-1:0] agen_start_row;
-  logic       [  ROW_BYTES_W-1:0] agen_start_offset;
-  logic       [       AXI_AW-1:0] agen_start_addr;
-  logic       [       AXI_AW-1:0] agen_start_next_addr;
-  spad_line_t                     agen_start_line;
-  spad_line_t                     agen_start_next_line;
-  logic                           agen_stop;
-  logic                           agen_halt;
-  logic                           agen_finished;
-  logic                           agen_stopped;
-  logic       [        ROW_W-1:0] agen_pos_row;
-  logic       [  ROW_BYTES_W-1:0] agen_pos_offset;
-  logic                           agen_valid;
-  dma_burst_t                     agen_burst;
+  logic                              agen_load;
+  logic                              agen_clear;
+  job_class_e                        agen_cls;
+  logic          [        ROW_W-1:0] agen_rows;
+  logic          [  ROW_BYTES_W-1:0] agen_row_bytes;
+  logic          [             31:0] agen_mem_pitch;
+  logic          [             15:0] agen_spad_pitch;
+  logic          [        ROW_W-1:0] agen_start_row;
+  logic          [  ROW_BYTES_W-1:0] agen_start_offset;
+  logic          [       AXI_AW-1:0] agen_start_addr;
+  logic          [       AXI_AW-1:0] agen_start_next_addr;
+  spad_line_t                        agen_start_line;
+  spad_line_t                        agen_start_next_line;
+  logic                              agen_stop;
+  logic                              agen_halt;
+  logic                              agen_finished;
+  logic                              agen_stopped;
+  logic          [        ROW_W-1:0] agen_pos_row;
+  logic          [  ROW_BYTES_W-1:0] agen_pos_offset;
+  logic                              agen_valid;
+  dma_burst_t                        agen_burst;
 
   // ENGINE HANDSHAKES AND EVENTS
-  logic                           op_store;
-  logic                           op_begin;
-  logic                           op_end;
-  logic                           rd_data_take;
-  logic                           wr_data_take;
-  logic                           rd_ctl_valid;
-  logic                           rd_ctl_take;
-  dma_burst_t                     rd_ctl_burst;
-  logic                           wr_ctl_valid;
-  logic                           wr_ctl_take;
-  dma_burst_t                     wr_ctl_burst;
-  logic       [             31:0] status_word;
-  logic                           rd_data_beat;
-  logic                           rd_data_last;
-  logic                           rd_data_err;
-  logic                           rd_ctl_last;
-  logic                           rd_ctl_err;
-  logic       [              1:0] rd_class_err;
-  logic                           spad_w_idle;
-  logic       [    LINE_BITS-1:0] ctl_line;
-  logic                           wr_data_beat;
-  logic                           wr_data_last;
-  logic                           wr_op_resp;
-  logic                           wr_op_resp_err;
-  logic                           wr_ctl_resp;
-  logic                           wr_ctl_resp_err;
-  logic       [              1:0] wr_class_err;
-  logic       [BURST_COUNT_W-1:0] wr_class_count       [2];
+  logic                              op_store;
+  logic                              op_begin;
+  logic                              op_end;
+  logic                              rd_data_take;
+  logic                              wr_data_take;
+  logic                              rd_ctl_valid;
+  logic                              rd_ctl_take;
+  dma_burst_t                        rd_ctl_burst;
+  logic                              wr_ctl_valid;
+  logic                              wr_ctl_take;
+  dma_burst_t                        wr_ctl_burst;
+  logic          [             31:0] status_word;
+  logic                              rd_data_beat;
+  logic                              rd_data_last;
+  logic                              rd_data_err;
+  logic                              rd_ctl_last;
+  logic                              rd_ctl_err;
+  logic          [              1:0] rd_class_err;
+  logic                              spad_w_idle;
+  logic          [    LINE_BITS-1:0] ctl_line;
+  logic                              wr_data_issue;
+  dma_wr_state_t                     wr_state;
+  logic                              wr_data_beat;
+  logic                              wr_data_last;
+  logic                              wr_op_resp;
+  logic                              wr_op_resp_err;
+  logic                              wr_ctl_resp;
+  logic                              wr_ctl_resp_err;
+  logic          [              1:0] wr_class_err;
+  logic          [BURST_COUNT_W-1:0] wr_class_count       [2];
 
   // OP FRONT END
   snr_dma_op u_op (
@@ -182,10 +184,11 @@ module snr_dma
       .rd_data_last        (rd_data_last),
       .rd_data_err         (rd_data_err),
       .spad_w_idle         (spad_w_idle),
-      .wr_data_issue       (wr_data_take),
+      .wr_data_issue       (wr_data_issue),
       .wr_data_last        (wr_data_last),
       .wr_op_resp          (wr_op_resp),
       .wr_op_resp_err      (wr_op_resp_err),
+      .wr_state            (wr_state),
       .dma_cp_busy         (dma_cp_busy)
   );
 
@@ -289,6 +292,9 @@ module snr_dma
       .data_valid          (agen_valid && op_store),
       .data_take           (wr_data_take),
       .data_burst          (agen_burst),
+      .data_row            (agen_pos_row),
+      .data_offset         (agen_pos_offset),
+      .hold                (agen_stop || agen_halt),
       .ctl_valid           (wr_ctl_valid),
       .ctl_take            (wr_ctl_take),
       .ctl_burst           (wr_ctl_burst),
@@ -320,6 +326,8 @@ module snr_dma
       .spad_dma_r_rsp_data (spad_dma_r_rsp_data),
       .op_begin            (op_begin),
       .op_end              (op_end),
+      .state               (wr_state),
+      .data_issue          (wr_data_issue),
       .data_beat           (wr_data_beat),
       .data_last           (wr_data_last),
       .op_resp             (wr_op_resp),

@@ -46,14 +46,15 @@ module snr_dma_op
     output logic op_store,
     output logic op_begin,
     output logic op_end,
-    input  logic rd_data_issue,
-    input  logic rd_data_last,
-    input  logic rd_data_err,
-    input  logic spad_w_idle,
-    input  logic wr_data_issue,
-    input  logic wr_data_last,
-    input  logic wr_op_resp,
-    input  logic wr_op_resp_err,
+    input logic rd_data_issue,
+    input logic rd_data_last,
+    input logic rd_data_err,
+    input logic spad_w_idle,
+    input logic wr_data_issue,
+    input logic wr_data_last,
+    input logic wr_op_resp,
+    input logic wr_op_resp_err,
+    input dma_wr_state_t wr_state,
 
     output logic dma_cp_busy
 );
@@ -104,7 +105,6 @@ module snr_dma_op
   logic [ LINE_SUM_W-1:0] spad_end_q;
   logic [ LINE_SUM_W-1:0] row_line_q;
   logic [     AXI_AW-1:0] base_q;
-  logic [     AXI_AW-1:0] row_addr_q;
 
   logic [           15:0] rows_less;
   logic [ROW_LINES_W-1:0] row_lines;
@@ -211,13 +211,16 @@ module snr_dma_op
       answer_status = RSP_ERROR;
     end else if (state_q == S_RUN) begin
       if (err_q != ERR_NONE) begin
-        answer        = rd_quiet && w_quiet;
+        answer        = rd_quiet && w_quiet && wr_state.settled;
         answer_status = RSP_ERROR;
+      end else if (store_q && wr_state.cut) begin
+        answer        = w_quiet && wr_state.settled;
+        answer_status = RSP_STOPPED;
       end else if (agen_finished) begin
-        answer        = store_q ? (w_quiet && b_open_q == '0) : rd_quiet;
+        answer        = store_q ? (w_quiet && b_open_q == '0 && wr_state.settled) : rd_quiet;
         answer_status = RSP_DONE;
       end else if (agen_stopped) begin
-        answer        = store_q ? w_quiet : rd_quiet;
+        answer        = store_q ? (w_quiet && wr_state.settled) : rd_quiet;
         answer_status = RSP_STOPPED;
       end
     end
@@ -266,7 +269,9 @@ module snr_dma_op
       rsp_q        <= '0;
       rsp_q.status <= answer_status;
       rsp_q.err    <= (answer_status == RSP_ERROR) ? answer_err : ERR_NONE;
-      if (answer_status == RSP_STOPPED) begin
+      if (answer_status == RSP_STOPPED && store_q && wr_state.cut) begin
+        rsp_q.next <= {wr_state.row, wr_state.offset};
+      end else if (answer_status == RSP_STOPPED) begin
         rsp_q.next <= {agen_pos_row, agen_pos_offset};
       end
     end
@@ -370,6 +375,8 @@ module snr_dma_op
   assign dma_tt_req       = tt_req_q;
 
   // START POSITION
+  logic [AXI_AW-1:0] row_addr_q;
+
   always_ff @(posedge clk) begin
     if (state_q == S_TT_WAIT && tt_dma_rsp_valid) begin
       base_q <= tt_dma_rsp.addr;

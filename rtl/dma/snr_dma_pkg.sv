@@ -60,6 +60,21 @@ package snr_dma_pkg;
     logic       ctl;  // status write of the control port
   } dma_resp_tag_t;
 
+  // A store burst waiting for an AW slot, with the op position it starts at.
+  typedef struct packed {
+    dma_burst_t             burst;
+    logic [ROW_W-1:0]       row;
+    logic [ROW_BYTES_W-1:0] offset;
+  } dma_store_t;
+
+  // What the op answer needs of the write engine.
+  typedef struct packed {
+    logic                   settled;  // no store burst waits for AW or is being dropped
+    logic                   cut;      // store bursts were dropped at a stop
+    logic [ROW_W-1:0]       row;      // start of the first dropped burst
+    logic [ROW_BYTES_W-1:0] offset;
+  } dma_wr_state_t;
+
   // Keeps the low bytes of a row-end beat and zeroes the rest.
   function automatic logic [BEAT_BYTES-1:0] dma_tail_strb(logic row_end, logic [TAIL_W-1:0] tail);
     logic [BEAT_BYTES-1:0] strb;

@@ -7,13 +7,16 @@ module snr_dma_wr
     input logic rst_n,
 
     // BURST SOURCES
-    input  logic              data_valid,
-    output logic              data_take,
-    input  dma_burst_t        data_burst,
-    input  logic              ctl_valid,
-    output logic              ctl_take,
-    input  dma_burst_t        ctl_burst,
-    input  logic       [31:0] status_word,
+    input  logic                         data_valid,
+    output logic                         data_take,
+    input  dma_burst_t                   data_burst,
+    input  logic       [      ROW_W-1:0] data_row,
+    input  logic       [ROW_BYTES_W-1:0] data_offset,
+    input  logic                         hold,
+    input  logic                         ctl_valid,
+    output logic                         ctl_take,
+    input  dma_burst_t                   ctl_burst,
+    input  logic       [           31:0] status_word,
 
     // AXI WRITE CHANNELS
     output logic                 m_axi_awvalid,
@@ -45,10 +48,12 @@ module snr_dma_wr
     input  logic      [LINE_BITS-1:0] spad_dma_r_rsp_data,
 
     // OP TRACKING
-    input logic op_begin,
-    input logic op_end,
+    input  logic          op_begin,
+    input  logic          op_end,
+    output dma_wr_state_t state,
 
     // EVENTS
+    output logic                     data_issue,
     output logic                     data_beat,
     output logic                     data_last,
     output logic                     op_resp,
@@ -60,13 +65,83 @@ module snr_dma_wr
 );
 
   localparam int unsigned LINE_DEPTH = 8;
+  localparam int unsigned PEND_DEPTH = 4;
   localparam int unsigned CREDIT_W = $clog2(LINE_DEPTH + 1);
   localparam logic [QUARTER_W-1:0] LAST_QUARTER = QUARTER_W'(BEATS_PER_LINE - 1);
+
+  // PENDING DATA BURSTS
+  // A data burst waits here for an AW slot. Its scratchpad lines are
+  // requested when it arrives, so the scratchpad latency stays out of the
+  // loop from a B response to the next burst's W beats. Under a stop or an
+  // error the first waiting burst that starts a work unit is not sent. It
+  // and every burst behind it are dropped with their lines, and the op
+  // stops at its start.
+  logic                                  lcmd_in_ready;
+  logic                                  wcmd_valid;
+  logic                                  pend_in_ready;
+  logic                                  pend_valid;
+  logic                                  pend_pop;
+  logic                                  pend_drop;
+  logic                                  pend_unit;
+  dma_store_t                            pend_in;
+  dma_store_t                            pend;
+  logic       [$clog2(PEND_DEPTH+1)-1:0] pend_count;
+  logic                                  cut_q;
+  logic       [               ROW_W-1:0] cut_row_q;
+  logic       [         ROW_BYTES_W-1:0] cut_offset_q;
+  logic                                  cut;
+  logic                                  flush;
+  logic                                  line_drop;
+  logic                                  line_valid;
+
+  assign pend_in.burst  = data_burst;
+  assign pend_in.row    = data_row;
+  assign pend_in.offset = data_offset;
+  assign data_take      = data_valid && pend_in_ready && lcmd_in_ready && !cut_q;
+
+  snr_fifo #(
+      .DEPTH(PEND_DEPTH),
+      .T    (dma_store_t)
+  ) u_pend (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (data_take),
+      .in_ready (pend_in_ready),
+      .in_data  (pend_in),
+      .out_valid(pend_valid),
+      .out_ready(pend_pop || pend_drop),
+      .out_data (pend),
+      .count    (pend_count)
+  );
+
+  assign pend_unit = (pend.offset[LINE_OFFSET_W-1:0] == '0);
+  assign cut       = hold && pend_valid && pend_unit && !cut_q;
+
+  // Lines of the sent bursts are all used once no W command is left, so
+  // every line still queued, in flight or to be read then belongs to a
+  // dropped burst. Those reads still run, because a presented scratchpad
+  // request must be held until granted, and their lines are discarded.
+  assign flush     = cut_q && !wcmd_valid;
+  assign pend_drop = flush && pend_valid;
+  assign line_drop = flush && line_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_q        <= 1'b0;
+      cut_row_q    <= '0;
+      cut_offset_q <= '0;
+    end else if (op_begin) begin
+      cut_q <= 1'b0;
+    end else if (cut) begin
+      cut_q        <= 1'b1;
+      cut_row_q    <= pend.row;
+      cut_offset_q <= pend.offset;
+    end
+  end
 
   // ADDRESS
   logic                    tag_in_ready;
   logic                    wcmd_in_ready;
-  logic                    lcmd_in_ready;
   logic                    aw_free;
   logic                    aw_valid_q;
   logic       [AXI_AW-1:0] aw_addr_q;
@@ -74,13 +149,15 @@ module snr_dma_wr
   logic                    issue;
   dma_burst_t              chosen;
 
-  // The status write goes ahead of data bursts. Every queue is pushed when
-  // the burst enters the AW register, so W never waits for AWREADY.
-  assign aw_free   = (!aw_valid_q || m_axi_awready) && tag_in_ready && wcmd_in_ready;
-  assign ctl_take  = aw_free && ctl_valid;
-  assign data_take = aw_free && !ctl_valid && data_valid && lcmd_in_ready;
-  assign issue     = ctl_take || data_take;
-  assign chosen    = ctl_valid ? ctl_burst : data_burst;
+  // The status write goes ahead of data bursts. The tag and W command
+  // queues are pushed when a burst enters the AW register, so W never waits
+  // for AWREADY.
+  assign aw_free    = (!aw_valid_q || m_axi_awready) && tag_in_ready && wcmd_in_ready;
+  assign ctl_take   = aw_free && ctl_valid;
+  assign pend_pop   = aw_free && !ctl_valid && pend_valid && !cut_q && !(hold && pend_unit);
+  assign issue      = ctl_take || pend_pop;
+  assign chosen     = ctl_valid ? ctl_burst : pend.burst;
+  assign data_issue = pend_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,7 +277,6 @@ module snr_dma_wr
   logic [CREDIT_W-1:0] credit_q;
   logic spad_grant;
   logic line_pop;
-  logic line_valid;
   logic [LINE_BITS-1:0] line_data;
   logic line_in_ready;  // always high, the credits reserve the slot
   logic [BURST_COUNT_W-1:0] lcmd_count;
@@ -270,7 +346,6 @@ module snr_dma_wr
   // W BEATS
   dma_track_t                 track;
   dma_track_t                 wcmd;
-  logic                       wcmd_valid;
   logic                       wcmd_pop;
   logic       [    LEN_W-1:0] beat_q;
   logic       [QUARTER_W-1:0] quarter_q;
@@ -308,13 +383,13 @@ module snr_dma_wr
       .count    (wcmd_count)
   );
 
-  assign quarter  = (beat_q == '0) ? wcmd.quarter : quarter_q;
-  assign last     = (beat_q == wcmd.len);
-  assign status   = (wcmd.kind == KIND_STATUS);
-  assign w_free   = !m_axi_wvalid || m_axi_wready;
-  assign w_load   = w_free && wcmd_valid && (status || line_valid);
+  assign quarter = (beat_q == '0) ? wcmd.quarter : quarter_q;
+  assign last = (beat_q == wcmd.len);
+  assign status = (wcmd.kind == KIND_STATUS);
+  assign w_free = !m_axi_wvalid || m_axi_wready;
+  assign w_load = w_free && wcmd_valid && (status || line_valid);
   assign wcmd_pop = w_load && last;
-  assign line_pop = w_load && !status && (last || quarter == LAST_QUARTER);
+  assign line_pop = (w_load && !status && (last || quarter == LAST_QUARTER)) || line_drop;
 
   always_comb begin
     if (status) begin
@@ -366,8 +441,17 @@ module snr_dma_wr
   assign data_beat    = m_axi_wvalid && m_axi_wready && w_data_kind_q;
   assign data_last    = data_beat && m_axi_wlast;
 
+  // OP STATE
+  always_comb begin
+    state         = '0;
+    state.settled = !pend_valid && !(cut_q && (lcmd_valid || credit_q != CREDIT_W'(LINE_DEPTH)));
+    state.cut     = cut_q;
+    state.row     = cut_row_q;
+    state.offset  = cut_offset_q;
+  end
+
   logic unused_w;
   assign unused_w = ^{m_axi_bid, m_axi_bresp[0], wcmd.cls, wcmd.line, chosen.lines, lcmd_count,
-                     line_count, line_in_ready, wcmd_count};
+                     line_count, line_in_ready, wcmd_count, pend_count};
 
 endmodule

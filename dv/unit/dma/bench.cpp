@@ -38,6 +38,7 @@ bool chance(std::mt19937_64& rng, unsigned pct) { return pct >= 100 || rng() % 1
 // SCRATCHPAD MODEL
 
 void Spad::drive(Vtb_dma_top& top, uint64_t cycle, std::mt19937_64& rng) {
+  latency_ = top.spad_rd_lat + extra_latency;
   top.spad_r_ready = chance(rng, read_ready_pct);
   top.spad_w_ready = chance(rng, write_ready_pct);
   top.spad_r_rsp_valid = 0;
@@ -66,7 +67,7 @@ void Spad::clock(const Sample& s, uint64_t cycle, bool rst_n) {
   }
   if (s.read) {
     Pending pending;
-    pending.cycle = cycle + 4;  // SPAD_RD_LAT
+    pending.cycle = cycle + latency_;
     std::memcpy(pending.data.data(), &bytes[size_t{s.read_line} * kLineBytes], kLineBytes);
     reads_.push_back(pending);
   }
@@ -285,6 +286,8 @@ void Bench::tick(unsigned cycles) {
     t.eval();
     mem.clock(req, rst_n_);
     spad.clock(spad_sample, cycle, rst_n_);
+    peak_reads = std::max(peak_reads, mem.reads_outstanding());
+    peak_writes = std::max(peak_writes, mem.writes_outstanding());
     ++cycle;
 
     // DRIVERS

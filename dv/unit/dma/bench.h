@@ -61,6 +61,7 @@ class Spad {
   std::vector<uint8_t> bytes = std::vector<uint8_t>(size_t{kSpadLines} * kLineBytes, 0);
   unsigned read_ready_pct = 80;
   unsigned write_ready_pct = 80;
+  unsigned extra_latency = 0;  // cycles added to the design's grant-to-data latency
 
   struct Sample {
     bool read = false;
@@ -81,6 +82,7 @@ class Spad {
     std::array<uint8_t, kLineBytes> data;
   };
   std::deque<Pending> reads_;
+  unsigned latency_ = 0;
 };
 
 class Bench {
@@ -164,6 +166,8 @@ class Bench {
   unsigned hold_clear = 0;  // flag clear held high every cycle
   uint64_t first_ar_latency = 0;  // op accept to its first AR presented
   uint64_t last_prog_cycles = 0;  // program pulse to done
+  unsigned peak_reads = 0;  // most read bursts open at the memory, cleared by tests
+  unsigned peak_writes = 0;
 
  private:
   void sample_monitors();

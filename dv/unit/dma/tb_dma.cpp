@@ -171,6 +171,7 @@ void default_memory(Bench& b) {
   b.mem.clear_delays();
   b.spad.read_ready_pct = 80;
   b.spad.write_ready_pct = 80;
+  b.spad.extra_latency = 0;
 }
 
 // TESTS
@@ -1035,6 +1036,256 @@ void test_reset_traffic(Bench& b) {
   b.compare_mem_all("reset");
 }
 
+// STREAMING
+// A memory that never stalls and answers every burst a fixed number of
+// cycles after its address (reads) or its last W beat (writes).
+void fast_memory(Bench& b, unsigned latency) {
+  auto& cfg = b.mem.config();
+  cfg.ar_ready_pct = cfg.aw_ready_pct = cfg.w_ready_pct = cfg.r_valid_pct = cfg.b_valid_pct = 100;
+  cfg.r_lat_min = cfg.r_lat_max = latency;
+  cfg.b_lat_min = cfg.b_lat_max = latency;
+  b.spad.read_ready_pct = 100;
+  b.spad.write_ready_pct = 100;
+}
+
+// Cycles that an ideal manager with 16 bursts in flight needs for these
+// bursts: one burst a cycle on AR or AW, one beat a cycle on R or W, and a
+// burst's slot free again only after its last R beat or its B response.
+uint64_t ideal_cycles(const std::vector<Burst>& bursts, unsigned latency, bool store) {
+  std::vector<uint64_t> done(bursts.size());
+  uint64_t issue = 0;
+  uint64_t data_end = 0;
+  for (size_t i = 0; i < bursts.size(); ++i) {
+    if (i > 0) issue = std::max(issue + 1, i >= 16 ? done[i - 16] : 0);
+    if (store) {
+      data_end = std::max(data_end, issue) + bursts[i].beats;
+      done[i] = std::max(data_end + latency, i > 0 ? done[i - 1] : 0);
+    } else {
+      data_end = std::max(data_end, issue + latency) + bursts[i].beats;
+      done[i] = data_end;
+    }
+  }
+  return bursts.empty() ? 0 : done.back();
+}
+
+// A 2-D move of about 24 KB whose rows start 16 bytes further into a line
+// each time, so rows cross 4 KB inside a line at every alignment.
+DmaOp streamed_op(const Region& region, uint8_t subop, uint32_t row_bytes) {
+  DmaOp op;
+  op.subop = subop;
+  op.entry = static_cast<uint8_t>(region.entry);
+  op.row_bytes = row_bytes;
+  op.rows = static_cast<uint16_t>(std::clamp<uint32_t>(24576 / row_bytes, 4, 2048));
+  op.mem_pitch = (row_bytes + 15) / 16 * 16 + 16;
+  op.spad_pitch = static_cast<uint16_t>(op.lines_per_row());
+  op.spad_line = 100;
+  return op;
+}
+
+// Back-to-back rows of odd byte counts and 4 KB splits under full
+// pipelining, at two memory latencies and with a scratchpad slower than the
+// design's own. Each move must keep 16 bursts open and finish within 10% of
+// the ideal manager, plus the op setup.
+void test_streaming(Bench& b) {
+  const Layout layout = make_layout(b, 0, 2, 0x20000, 0x20000);
+  b.fill_spad(0, 8192);
+  struct Pass {
+    unsigned latency;
+    unsigned spad_extra;
+  };
+  const Pass passes[] = {{50, 0}, {200, 0}, {50, 8}};
+  const uint32_t row_sizes[] = {17, 100, 255, 1000, 4100};
+  for (const Pass& pass : passes) {
+    fast_memory(b, pass.latency);
+    b.spad.extra_latency = pass.spad_extra;
+    for (const uint32_t row_bytes : row_sizes) {
+      for (uint8_t subop = 0; subop < 2; ++subop) {
+        const DmaOp op = streamed_op(layout.regions[subop], subop, row_bytes);
+        const Resolution res = b.ref.check(op);
+        const std::vector<Burst> bursts = RefDma::bursts(op, res.addr);
+        char name[96];
+        std::snprintf(name, sizeof name, "%s of %u rows of %u bytes, latency %u, scratchpad +%u", subop ? "store" : "load",
+                      op.rows, row_bytes, pass.latency, pass.spad_extra);
+        b.peak_reads = 0;
+        b.peak_writes = 0;
+        const uint64_t start = b.cycle;
+        run_checked(b, op, name);
+        const uint64_t cycles = b.cycle - start;
+        const uint64_t ideal = ideal_cycles(bursts, pass.latency, op.store());
+        uint64_t beats = 0;
+        for (const Burst& burst : bursts) beats += burst.beats;
+        std::printf("  %s: %.3f beats a cycle, ideal %.3f\n", name, double(beats) / double(cycles),
+                    double(beats) / double(ideal));
+        EXPECT(cycles <= ideal + ideal / 10 + 40, "%s: %llu cycles, ideal %llu", name,
+               static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(ideal));
+        EXPECT((op.store() ? b.peak_writes : b.peak_reads) == 16, "%s: at most %u bursts open", name,
+               op.store() ? b.peak_writes : b.peak_reads);
+        if (op.store()) b.settle();
+      }
+    }
+  }
+  b.spad.extra_latency = 0;
+  b.settle();
+  b.check_beats("streaming");
+}
+
+// Bytes before `next` hold the result of a whole run and bytes after it
+// their start state. spad0 starts at line 0 and mem0 at lo.
+void check_stopped(Bench& b, const DmaOp& op, uint64_t addr, uint32_t next, const RefDma& want,
+                   const std::vector<uint8_t>& mem0, uint64_t lo, const std::vector<uint8_t>& spad0) {
+  const uint32_t row = next >> 16;
+  const uint32_t off = next & 0xFFFF;
+  for (uint32_t r = 0; r < op.rows; ++r) {
+    for (uint32_t byte = 0; byte < op.row_bytes; ++byte) {
+      const bool done = r < row || (r == row && byte < off);
+      if (op.store()) {
+        const uint64_t a = addr + uint64_t{r} * op.mem_pitch + byte;
+        const uint8_t expect = done ? want.mem.get(a) : mem0[a - lo];
+        EXPECT(b.mem.byte(a) == expect, "%u-byte rows next 0x%08x: memory row %u byte %u is %02x, expected %02x",
+               op.row_bytes, next, r, byte, b.mem.byte(a), expect);
+      } else {
+        const size_t at = (size_t{op.spad_line} + size_t{r} * op.spad_pitch) * 64 + byte;
+        const uint8_t expect = done ? want.spad[at] : spad0[at];
+        EXPECT(b.spad.bytes[at] == expect, "%u-byte rows next 0x%08x: spad row %u byte %u is %02x, expected %02x",
+               op.row_bytes, next, r, byte, b.spad.bytes[at], expect);
+      }
+    }
+  }
+}
+
+// A stop while 16 bursts of a streamed 2-D move are open. A load answers
+// only when every open burst has returned, a store when every W beat has
+// been sent. Units before `next` are complete, those after it untouched, and
+// a run from `next` completes the move.
+void test_streamed_stop(Bench& b) {
+  const Layout layout = make_layout(b, 0, 2, 0x20000, 0x20000);
+  fast_memory(b, 200);
+  const uint32_t row_sizes[] = {100, 1000, 4100};
+  for (const uint32_t row_bytes : row_sizes) {
+    for (uint8_t subop = 0; subop < 2; ++subop) {
+      b.fill_spad(0, 4096);
+      const DmaOp op = streamed_op(layout.regions[subop], subop, row_bytes);
+      const Resolution res = b.ref.check(op);
+      const auto ranges = RefDma::mem_ranges(op, res.addr);
+      const uint64_t lo = ranges.front().first;
+      const uint64_t hi = ranges.back().second;
+      const std::vector<uint8_t> spad0(b.spad.bytes.begin(), b.spad.bytes.begin() + 4096 * 64);
+      std::vector<uint8_t> mem0(hi - lo);
+      b.mem.read(lo, mem0.data(), mem0.size());
+      RefDma want = b.ref;
+      want.move(op, res.addr, 0);
+
+      b.issue_op(op);
+      b.wait_for([&] { return (op.store() ? b.mem.writes_outstanding() : b.mem.reads_outstanding()) == 16; },
+                 "16 bursts open");
+      b.wait_for([&] { return b.data_bursts_since_op >= 40 || b.op_answered(); }, "40 bursts issued");
+      b.raise_stop();
+      b.wait_for([&] { return b.op_answered(); }, "stopped op");
+      const Rsp rsp = b.take_rsp();
+      EXPECT(rsp.status == RSP_STOPPED, "%u-byte rows, subop %u: answer %u err 0x%02x", row_bytes, subop, rsp.status,
+             rsp.err);
+      if (!op.store()) EXPECT(b.mem.reads_outstanding() == 0, "load answered with reads open");
+      const uint32_t row = rsp.next >> 16;
+      const uint32_t off = rsp.next & 0xFFFF;
+      EXPECT(row < op.rows && off < op.row_bytes && off % 64 == 0, "%u-byte rows: next 0x%08x", row_bytes, rsp.next);
+      if (op.store()) b.settle();
+      check_stopped(b, op, res.addr, rsp.next, want, mem0, lo, spad0);
+
+      DmaOp rest = op;
+      rest.start = rsp.next;
+      const Rsp end = b.run_op(rest);
+      EXPECT(end.status == RSP_DONE, "%u-byte rows: resumed run answers %u", row_bytes, end.status);
+      if (op.store()) b.settle();
+      b.ref.move(op, res.addr, 0);
+      if (op.store()) {
+        b.compare_mem_range(lo, hi, "stopped and resumed streamed store");
+      } else {
+        b.compare_spad(RefDma::spad_lines(op), "stopped and resumed streamed load");
+      }
+    }
+  }
+  b.settle();
+  b.check_beats("streamed stop");
+}
+
+// A stop while store bursts wait for an AW slot behind 16 open writes whose
+// B responses are slow. The op stops at the first unsent burst that starts
+// on a line. With rows on a page that is the 17th, and the answer needs no B
+// response. With rows 16 bytes into a page the 16th burst ends inside a line
+// at the 4 KB boundary, so the queued 17th is sent whole once a B response
+// frees a slot, and the op stops at the 18th. A store after the stopped one
+// must not take the scratchpad lines read for the dropped bursts.
+void test_stop_queued(Bench& b) {
+  const Layout layout = make_layout(b, 0, 2, 0x20000, 0x20000);
+  const Region& region = layout.regions[0];
+  fast_memory(b, 10);
+  b.mem.config().b_lat_min = b.mem.config().b_lat_max = 400;
+  for (const unsigned skew : {0u, 16u}) {
+    b.fill_spad(0, 4096);
+    DmaOp op;
+    op.subop = 1;
+    op.entry = static_cast<uint8_t>(region.entry);
+    op.rows = 2;
+    op.row_bytes = 8192;
+    op.mem_pitch = 8192;
+    op.spad_pitch = 128;
+    op.spad_line = 100;
+    op.offset = (2 * kPage + skew - region.base0 % kPage) % kPage;
+    const Resolution res = b.ref.check(op);
+    EXPECT(res.err == ERR_NONE && res.addr % kPage == skew, "queued stop op placed wrong");
+    const uint64_t lo = res.addr;
+    const uint64_t hi = res.addr + op.mem_pitch + op.row_bytes;
+    const std::vector<uint8_t> spad0(b.spad.bytes.begin(), b.spad.bytes.begin() + 4096 * 64);
+    std::vector<uint8_t> mem0(hi - lo);
+    b.mem.read(lo, mem0.data(), mem0.size());
+    RefDma want = b.ref;
+    want.move(op, res.addr, 0);
+
+    b.data_aw.clear();
+    b.issue_op(op);
+    // the W beats of the open bursts are all sent before the first B
+    b.wait_for([&] { return b.mem.writes_outstanding() == 16; }, "16 writes open");
+    b.tick(300);
+    EXPECT(b.mem.writes_outstanding() == 16, "a B response came back before the stop");
+    const uint64_t stop_cycle = b.cycle;
+    b.raise_stop();
+    b.wait_for([&] { return b.op_answered(); }, "stopped store");
+    const uint64_t answer_cycle = b.cycle;
+    const Rsp rsp = b.take_rsp();
+    const std::vector<Burst> bursts = RefDma::bursts(op, res.addr);
+    size_t first_unsent = 16;
+    while ((bursts[first_unsent].addr - res.addr) % 64 != 0) ++first_unsent;
+    const uint32_t stop_at = static_cast<uint32_t>(bursts[first_unsent].addr - res.addr);
+    EXPECT(rsp.status == RSP_STOPPED && rsp.next == stop_at, "skew %u: answer %u next 0x%08x, expected stopped at 0x%x",
+           skew, rsp.status, rsp.next, stop_at);
+    EXPECT(b.data_aw.size() == first_unsent, "skew %u: %zu bursts sent, expected %zu", skew, b.data_aw.size(),
+           first_unsent);
+    if (skew == 0) {
+      EXPECT(answer_cycle - stop_cycle < 40, "skew 0: stop answered %llu cycles after it was raised",
+             static_cast<unsigned long long>(answer_cycle - stop_cycle));
+    }
+    b.settle();
+    check_stopped(b, op, res.addr, rsp.next, want, mem0, lo, spad0);
+
+    DmaOp rest = op;
+    rest.start = rsp.next;
+    EXPECT(b.run_op(rest).status == RSP_DONE, "skew %u: resumed store not done", skew);
+    b.settle();
+    b.ref.move(op, res.addr, 0);
+    b.compare_mem_range(lo, hi, "queued stop and resume");
+
+    DmaOp after = op;
+    after.entry = static_cast<uint8_t>(layout.regions[1].entry);
+    after.offset = 0;
+    after.rows = 1;
+    after.row_bytes = 1000;
+    after.spad_line = 2000;
+    run_checked(b, after, "store after a queued stop");
+    b.settle();
+  }
+  b.check_beats("queued stop");
+}
+
 }  // namespace
 }  // namespace dmatb
 
@@ -1060,6 +1311,9 @@ int main(int argc, char** argv) {
       {"overtake", test_overtake},
       {"throughput", test_throughput},
       {"reset_traffic", test_reset_traffic},
+      {"streaming", test_streaming},
+      {"streamed_stop", test_streamed_stop},
+      {"stop_queued", test_stop_queued},
   };
 
   Bench bench(seed);

@@ -117,6 +117,7 @@ module tb_dma_top
     output logic                   spad_w_write,
     output logic [ LINE_BYTES-1:0] spad_w_mask,
     output logic [  LINE_BITS-1:0] spad_w_data,
+    output logic [            7:0] spad_rd_lat,
 
     output logic busy,
     output logic beat
@@ -202,6 +203,7 @@ module tb_dma_top
   assign spad_w_write = dma_spad_w_req.write;
   assign spad_w_mask  = dma_spad_w_req.mask;
   assign spad_w_data  = dma_spad_w_req.data;
+  assign spad_rd_lat  = 8'(SPAD_RD_LAT);
 
   snr_tvt u_tvt (
       .clk              (clk),
