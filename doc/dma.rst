@@ -330,18 +330,87 @@ adds a burst length only to the 12-bit page offset and steps the page
 number by a carry select, since no burst crosses 4 KB. The longest burst
 path is a 12-bit subtract, two small compares, a 12-bit add and a mux.
 
-Measured in the unit testbench with a memory that is always ready, 40
-cycles of read latency and 40 cycles of write response latency:
+Measured by the unit testbench (``make test``) with a memory that is
+always ready, 40 cycles of read latency and 40 cycles of write response
+latency:
 
 =========================  ==================  ==================
 move                       load, beats/cycle   store, beats/cycle
 =========================  ==================  ==================
 64 rows of 1,024 bytes     0.987               0.986
 128 rows of 100 bytes      0.942               0.937
-256 rows of 16 bytes       0.358               0.316
+256 rows of 16 bytes       0.358               0.345
 =========================  ==================  ==================
 
 Rows of one beat are bounded by 16 bursts over the memory latency.
+
+Throughput
+----------
+
+``make perf`` runs the DMA alone in the whole block (``perf_dma_load``,
+``perf_dma_store``, ``perf_dma_both`` and ``perf_dma_beside_gemm``). The
+memory model takes every address and W beat at once and returns read data
+or the B response exactly 50 or 200 cycles after the address or the last W
+beat. Each op moves 128 KiB in the large build and 64 KiB in the small one,
+except in the short-op case of 16 ops of 4 KiB.
+The 2-D moves leave a gap of one row between memory rows. A figure is the
+payload over the cycles in which the DMA holds an op (the DMA busy
+counter), so the few cycles that the command processor takes between two
+ops are not counted. The bound is what 16 bursts of the case's size carry
+over the latency, at most 16 bytes a cycle.
+
+=================  =======  ===========  ===========  ===========  ===========
+case               latency  load         store        load and     16-burst
+                                                      store        bound
+=================  =======  ===========  ===========  ===========  ===========
+contiguous         50       15.76        15.74        15.75        16.00
+rows of 64 B       50       15.76        15.74        15.75        16.00
+rows of 256 B      50       15.76        15.74        15.75        16.00
+rows of 4 KB       50       15.76        15.74        15.75        16.00
+16 ops of 4 KB     50       12.84        12.64        12.74        16.00
+contiguous         200      15.21        15.19        15.20        16.00
+rows of 64 B       200      4.94         4.81 / 4.92  4.87 / 4.93  5.12
+rows of 256 B      200      15.21        15.19        15.20        16.00
+rows of 4 KB       200      15.21        15.19        15.20        16.00
+16 ops of 4 KB     200      8.73         8.64         8.69         16.00
+beside a GEMM      50       --           --           15.75        16.00
+beside a GEMM      200      --           --           15.20        16.00
+=================  =======  ===========  ===========  ===========  ===========
+
+Figures are bytes a cycle. Where two are given they are before and after
+the store queue, and elsewhere both were the same. "Load and store" is a
+load and then an independent store in one job with no wait between them,
+and "beside a GEMM" is such a pair issued after a GEMM of size 8 x
+``ARRAY`` in each dimension that runs under them.
+
+``make perf`` itself was not run for this table. It builds the large
+testbench, and that compile did not finish within an hour on the shared
+machine. The figures come from the same tests run one by one on the
+small-build testbench (``snr_tb --test perf_dma_load`` and so on), which
+``make perf`` does not list, and the figures before the store queue from
+those tests on the commit before it. The DMA, its scratchpad ports
+and the scratchpad latency are the same in both builds. The GEMM beside
+the DMA is larger and reads four times as much per cycle in the large
+build, so only that case can differ there.
+
+What the figures show:
+
+* Within an op every case comes within 5% of the 16-burst bound. The rest
+  is the op's own start (11 cycles to the first address) and one memory
+  latency at its end.
+* Rows of 64 bytes at 200 cycles are bounded by the 16 bursts, 1 KiB per
+  round trip. A burst never spans two rows.
+* Short ops lose one memory latency each, because the command processor
+  gives a unit its next op only after the unit has answered, and a load
+  answers after its last line is written and a store after its last B
+  response. A 4 KiB op at 200 cycles takes about 470 cycles for 256 beats.
+* A load and a store of one job never overlap, for the same reason, so the
+  two together stay at 16 bytes a cycle rather than 32.
+* The store queue raised stores of 64-byte rows at 200 cycles from 4.81 to
+  4.92 bytes a cycle. It matters most for rows of one or two beats, where
+  the unit testbench's 16-byte-row store went from 0.316 to 0.345 beats a
+  cycle.
+* A GEMM running under the DMA did not slow it in the small build.
 
 Assertions
 ----------
@@ -422,4 +491,8 @@ checked against faults planted one at a time in a copy of the design (tail
 masking, write strobes, the load and store completion rules, the response
 split between runs, 4 KB splitting, control priority, flag clearing, the
 window and size checks, the scan skip and the stop rules), and each was
-caught.
+caught. Two faults in the store queue were planted the same way: a queue
+that sends bursts past a stop point (caught by ``stop_resume`` and
+``overtake``) and a flush that keeps the lines of dropped bursts (caught by
+the cycle watchdog in ``stop_resume``, ``response_errors`` and
+``reset_traffic``).
