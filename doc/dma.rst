@@ -486,7 +486,11 @@ stop_queued        a stop while store bursts wait in the queue behind 16 open wr
                    checked
 =================  ======================================================================
 
-All fourteen tests pass (``make -C dv/unit/dma run``, part of ``make test``). They were also
+All fourteen tests pass (``make -C dv/unit/dma run``, part of ``make test``).
+At the top level, ``preempt_streamed_store`` (``make test``) stops a
+training store again and again with inference jobs while 16 writes are
+open and their B responses take 300 cycles, so stops meet queued store
+bursts, and compares memory with the model. They were also
 checked against faults planted one at a time in a copy of the design (tail
 masking, write strobes, the load and store completion rules, the response
 split between runs, 4 KB splitting, control priority, flag clearing, the

@@ -197,6 +197,60 @@ void beside_gemm(Harness& h) {
 }  // namespace
 
 SNR_TEST(perf_dma_beside_gemm, kGroupPerf, 40000000) { beside_gemm(h); }
+
+// A training store streams with 16 writes open and slow write responses
+// while inference jobs stop it again and again, so most stops find store
+// bursts queued for an AW slot. Its rows cross 4 KB inside lines. The
+// stopped and resumed store must write what an unstopped one writes.
+SNR_TEST(preempt_streamed_store, kGroupSmall | kGroupLarge, 12000000) {
+  const Layout layout = common_setup(h);
+  const uint16_t rows = 40, spad_pitch = 16;
+  const uint32_t row_bytes = 1000, pitch = 1008;
+  const uint64_t dst = 0xF80;
+  h.mem_load(kScratch0, random_bytes(h.rng, uint64_t{rows} * spad_pitch * SNR_LINE_BYTES));
+
+  Program p;
+  p.load(0, kEntryIn, 0, spad_pitch * SNR_LINE_BYTES, spad_pitch * SNR_LINE_BYTES, rows, layout.train_data,
+         spad_pitch);
+  p.store(SNR_WAIT_DMA, kEntryOut, dst, pitch, row_bytes, rows, layout.train_data, spad_pitch);
+  p.end();
+  Program small;
+  small.load(0, kEntryIn, 0x40000, 64, 64, 2, layout.infer_data, 1);
+  small.store(SNR_WAIT_DMA, kEntryOut, 0x40000, 64, 64, 2, layout.infer_data, 1);
+  small.end();
+  h.mem_load(kScratch0 + 0x40000, random_bytes(h.rng, 128));
+  h.mem_load(kInferImage, small.image());
+
+  fixed_latency(h, 50);
+  h.env.mem.config().b_lat_min = h.env.mem.config().b_lat_max = 300;
+  auto store_bursts = [&] {
+    unsigned count = 0;
+    for (const auto& aw : h.env.mem.aw_log()) count += aw.addr >= kScratch1 + dst && aw.addr < kScratch1 + 0x10000;
+    return count;
+  };
+  const uint64_t step = submit_program(h, SNR_CLASS_TRAIN, p, layout.train_prog, kTrainImage);
+  h.env.wait_until([&] { return store_bursts() >= 16; }, 400000, "the training store");
+  unsigned jobs = 0;
+  while (jobs < 12 && (h.reg_read(SNR_REG_STATE) & SNR_STATE_TRAIN_ACTIVE)) {
+    h.submit(SNR_CLASS_INFER, descriptor(layout.infer_prog, static_cast<uint16_t>(small.size()), kInferImage, false));
+    ++jobs;
+    h.env.wait_until(
+        [&] {
+          return (h.reg_read(SNR_REG_STATE) & SNR_STATE_INFER_ACTIVE) == 0 &&
+                 h.head(SNR_CLASS_INFER) == h.tail(SNR_CLASS_INFER);
+        },
+        400000, "the inference job");
+    h.model.start_job(snr::CLS_INFER);
+    h.model.run_job(snr::CLS_INFER);
+    h.env.step(h.rng() % 200);
+  }
+  h.wait_jobs(4000000);
+  h.model.run_all();
+  h.note(std::to_string(jobs) + " inference jobs ran during the training store");
+  h.expect(jobs >= 4, "at least four inference jobs landed during the training store");
+  h.expect_status(step, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "training store job");
+  h.finish();
+}
 SNR_TEST(perf_dma_load, kGroupPerf, 40000000) { report(h, Mix::kLoad); }
 SNR_TEST(perf_dma_store, kGroupPerf, 40000000) { report(h, Mix::kStore); }
 SNR_TEST(perf_dma_both, kGroupPerf, 40000000) { report(h, Mix::kBoth); }
