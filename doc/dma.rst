@@ -21,16 +21,19 @@ The unit is five modules:
   burst a cycle.
 * ``snr_dma_rd`` issues read bursts, tracks them in order, assembles
   returned beats into scratchpad lines and writes them.
-* ``snr_dma_wr`` issues write bursts, reads the scratchpad lines they need,
-  sends the W beats and tracks B responses per class.
+* ``snr_dma_wr`` queues store bursts, reads the scratchpad lines they
+  need, issues the write bursts, sends the W beats and tracks B responses
+  per class.
 * ``snr_dma_ctl`` turns control requests into bursts and answers them.
 
 Data bursts come from the address generator and control bursts from the
 control engine. Both enter the same AR and AW output registers, and a
-control burst wins when both are ready. Every burst that enters an output
-register is pushed at the same time into the queue that follows it to its
-last data beat (reads) or its B response (writes). These queues are 16
-deep, so they set the limit of 16 read and 16 write bursts in flight.
+control burst wins when both are ready. A store burst first waits in a
+queue of four in the write engine (see "Stores"). Every burst that enters
+an output register is pushed at the same time into the queue that follows
+it to its last data beat (reads) or its B response (writes). These queues
+are 16 deep, so they set the limit of 16 read and 16 write bursts in
+flight.
 
 ::
 
@@ -166,12 +169,22 @@ been taken by the scratchpad.
 Stores
 ------
 
-For each store burst the write engine reads the lines that the burst
-touches (at most four), through a line queue of eight. Read data has no
-backpressure, so a line is requested only with a queue slot reserved for
-it. A line shared by the two bursts of a 4 KB split is read once for each.
-W beats carry full strobes, except the last beat of a row, whose strobes
-cover only the row's bytes.
+Store bursts from the address generator enter a queue of four in the
+write engine, and the lines that each burst touches (at most four) are
+requested from the scratchpad as it enters. The burst leaves the queue for
+the AW register when one of the 16 write slots is free. When 16 writes are
+open, a B response frees a slot and the next burst's lines are already
+read, so the scratchpad latency is not part of the write loop. Without the
+queue, rows of one or two beats lost about 13% against 16 bursts at a
+memory latency of 50 cycles.
+
+Lines go through a line queue of eight. Read data has no backpressure, so
+a line is requested only with a queue slot reserved for it. A line shared
+by the two bursts of a 4 KB split is read once for each. Nothing in the
+unit depends on the scratchpad read latency (``SPAD_RD_LAT``), which only
+has to stay well below the 32 beats that eight lines hold. W beats carry
+full strobes, except the last beat of a row, whose strobes cover only the
+row's bytes.
 
 W beats follow the order in which bursts entered the AW register. They do
 not wait for ``AWREADY``, so W can be accepted before its AW. A store
@@ -196,7 +209,17 @@ unit then answers ``RSP_STOPPED`` with ``next`` set to that position:
   responses are not waited for. A write error among them sets the class
   flag only, as described under "Errors during a move".
 
-If every burst of the op had been issued when stop was seen, the op runs to
+A store can have bursts in its queue that have not been sent. Under a stop
+the queue sends no burst that starts on a line boundary. The first such
+burst and every burst behind it are dropped with their scratchpad lines,
+and the op stops at that burst's start. A queued burst that continues a
+line after a 4 KB split is sent whole first, so the op then stops at the
+line boundary where that burst ends, one burst later than the address
+generator alone would. It waits for a free write slot like any burst. The
+lines read for dropped bursts are discarded once every W beat of the sent
+bursts has gone, before the op answers.
+
+If every burst of the op had been sent when stop was seen, the op runs to
 its end and answers done, a store after its last B response. A stop seen
 before the first burst gives ``next`` equal to the start. The checks and the
 table resolution are done first, so an op with a fault answers the error
@@ -307,18 +330,87 @@ adds a burst length only to the 12-bit page offset and steps the page
 number by a carry select, since no burst crosses 4 KB. The longest burst
 path is a 12-bit subtract, two small compares, a 12-bit add and a mux.
 
-Measured in the unit testbench with a memory that is always ready, 40
-cycles of read latency and 40 cycles of write response latency:
+Measured by the unit testbench (``make test``) with a memory that is
+always ready, 40 cycles of read latency and 40 cycles of write response
+latency:
 
 =========================  ==================  ==================
 move                       load, beats/cycle   store, beats/cycle
 =========================  ==================  ==================
 64 rows of 1,024 bytes     0.987               0.986
 128 rows of 100 bytes      0.942               0.937
-256 rows of 16 bytes       0.358               0.316
+256 rows of 16 bytes       0.358               0.345
 =========================  ==================  ==================
 
 Rows of one beat are bounded by 16 bursts over the memory latency.
+
+Throughput
+----------
+
+``make perf`` runs the DMA alone in the whole block (``perf_dma_load``,
+``perf_dma_store``, ``perf_dma_both`` and ``perf_dma_beside_gemm``). The
+memory model takes every address and W beat at once and returns read data
+or the B response exactly 50 or 200 cycles after the address or the last W
+beat. Each op moves 128 KiB in the large build and 64 KiB in the small one,
+except in the short-op case of 16 ops of 4 KiB.
+The 2-D moves leave a gap of one row between memory rows. A figure is the
+payload over the cycles in which the DMA holds an op (the DMA busy
+counter), so the few cycles that the command processor takes between two
+ops are not counted. The bound is what 16 bursts of the case's size carry
+over the latency, at most 16 bytes a cycle.
+
+=================  =======  ===========  ===========  ===========  ===========
+case               latency  load         store        load and     16-burst
+                                                      store        bound
+=================  =======  ===========  ===========  ===========  ===========
+contiguous         50       15.76        15.74        15.75        16.00
+rows of 64 B       50       15.76        15.74        15.75        16.00
+rows of 256 B      50       15.76        15.74        15.75        16.00
+rows of 4 KB       50       15.76        15.74        15.75        16.00
+16 ops of 4 KB     50       12.84        12.64        12.74        16.00
+contiguous         200      15.21        15.19        15.20        16.00
+rows of 64 B       200      4.94         4.81 / 4.92  4.87 / 4.93  5.12
+rows of 256 B      200      15.21        15.19        15.20        16.00
+rows of 4 KB       200      15.21        15.19        15.20        16.00
+16 ops of 4 KB     200      8.73         8.64         8.69         16.00
+beside a GEMM      50       --           --           15.75        16.00
+beside a GEMM      200      --           --           15.20        16.00
+=================  =======  ===========  ===========  ===========  ===========
+
+Figures are bytes a cycle. Where two are given they are before and after
+the store queue, and elsewhere both were the same. "Load and store" is a
+load and then an independent store in one job with no wait between them,
+and "beside a GEMM" is such a pair issued after a GEMM of size 8 x
+``ARRAY`` in each dimension that runs under them.
+
+``make perf`` itself was not run for this table. It builds the large
+testbench, and that compile did not finish within an hour on the shared
+machine. The figures come from the same tests run one by one on the
+small-build testbench (``snr_tb --test perf_dma_load`` and so on), which
+``make perf`` does not list, and the figures before the store queue from
+those tests on the commit before it. The DMA, its scratchpad ports
+and the scratchpad latency are the same in both builds. The GEMM beside
+the DMA is larger and reads four times as much per cycle in the large
+build, so only that case can differ there.
+
+What the figures show:
+
+* Within an op every case comes within 5% of the 16-burst bound. The rest
+  is the op's own start (11 cycles to the first address) and one memory
+  latency at its end.
+* Rows of 64 bytes at 200 cycles are bounded by the 16 bursts, 1 KiB per
+  round trip. A burst never spans two rows.
+* Short ops lose one memory latency each, because the command processor
+  gives a unit its next op only after the unit has answered, and a load
+  answers after its last line is written and a store after its last B
+  response. A 4 KiB op at 200 cycles takes about 470 cycles for 256 beats.
+* A load and a store of one job never overlap, for the same reason, so the
+  two together stay at 16 bytes a cycle rather than 32.
+* The store queue raised stores of 64-byte rows at 200 cycles from 4.81 to
+  4.92 bytes a cycle. It matters most for rows of one or two beats, where
+  the unit testbench's 16-byte-row store went from 0.316 to 0.345 beats a
+  cycle.
+* A GEMM running under the DMA did not slow it in the small build.
 
 Assertions
 ----------
@@ -340,6 +432,9 @@ Assertions
   reserved slots,
 * the per-class write counts against the bursts presented on AW, and the
   pending outputs against those counts,
+* no store burst sent after the queue has dropped bursts at a stop, the
+  stop point on a line boundary, and no store answer while a burst waits
+  in the queue or dropped lines remain,
 * nothing valid and no ready during reset.
 
 Verification
@@ -351,8 +446,9 @@ on every wait. Its memory is the project's AXI memory model, which adds
 random latency and backpressure, returns responses in order, injects error
 responses on chosen ranges, writes memory only when it sends the B
 response, and checks the AXI rules again. The scratchpad model answers a
-read exactly four cycles after its grant and applies random backpressure
-on both ports. Expected results come from an independent model of the DMA
+read ``SPAD_RD_LAT`` cycles after its grant, a value it reads from the
+design's package, plus an extra delay that one test sets, and applies
+random backpressure on both ports. Expected results come from an independent model of the DMA
 and table rules in the testbench (``ref_dma.cpp``).
 
 =================  ======================================================================
@@ -373,14 +469,34 @@ control            descriptor fetches, status writes in every lane, preloads acr
                    4 KB, errors on each
 overtake           a fetch behind 16 open reads, a status write behind 16 open writes,
                    a preload beside a load
-throughput         the rates above and the start latencies
+throughput         the rates under "Timing" and the start latencies
 reset_traffic      reset with 16 reads, 16 writes and a fetch open, an op in the first
                    cycle after reset
+streaming          loads and stores of rows of 17, 100, 255, 1,000 and 4,100 bytes,
+                   each row 16 bytes further into a line so rows cross 4 KB inside
+                   lines, with a memory that never stalls at latencies of 50 and 200
+                   cycles and a scratchpad 8 cycles slower than the design's; bursts
+                   and data checked, 16 bursts open, and at most 10% plus 40 cycles
+                   over an ideal manager with 16 bursts in flight
+streamed_stop      a stop with 16 bursts open in such a move at a latency of 200,
+                   both directions, partial result and resumed result checked
+stop_queued        a stop while store bursts wait in the queue behind 16 open writes
+                   with slow B responses, with and without a 4 KB split inside the
+                   last sent line, the stop point, the bursts sent and a later store
+                   checked
 =================  ======================================================================
 
-All eleven tests pass (``make -C dv/unit/dma run``). They were also
+All fourteen tests pass (``make -C dv/unit/dma run``, part of ``make test``).
+At the top level, ``preempt_streamed_store`` (``make test``) stops a
+training store again and again with inference jobs while 16 writes are
+open and their B responses take 300 cycles, so stops meet queued store
+bursts, and compares memory with the model. They were also
 checked against faults planted one at a time in a copy of the design (tail
 masking, write strobes, the load and store completion rules, the response
 split between runs, 4 KB splitting, control priority, flag clearing, the
 window and size checks, the scan skip and the stop rules), and each was
-caught.
+caught. Two faults in the store queue were planted the same way: a queue
+that sends bursts past a stop point (caught by ``stop_resume`` and
+``overtake``) and a flush that keeps the lines of dropped bursts (caught by
+the cycle watchdog in ``stop_resume``, ``response_errors`` and
+``reset_traffic``).
