@@ -226,6 +226,9 @@ module snr_dma_rd
   // SCRATCHPAD WRITES
   spad_req_t                              spad_req;
   logic      [$clog2(SPAD_W_DEPTH+1)-1:0] spad_count;
+  logic                                   spad_cls_ready;
+  logic                                   spad_cls_valid;
+  logic      [$clog2(SPAD_W_DEPTH+1)-1:0] spad_cls_count;
 
   always_comb begin
     spad_req       = '0;
@@ -251,6 +254,30 @@ module snr_dma_rd
   );
 
   assign spad_w_idle = (spad_count == '0);
+
+  // The class of every queued line rides beside it, so one class's lines
+  // never hold the other class pending.
+  localparam int unsigned SPAD_COUNT_W = $clog2(SPAD_W_DEPTH + 1);
+
+  logic       spad_pop;
+  job_class_e spad_cls;
+
+  assign spad_pop = dma_spad_w_req_valid && spad_dma_w_req_ready;
+
+  snr_fifo #(
+      .DEPTH(SPAD_W_DEPTH),
+      .T    (job_class_e)
+  ) u_spad_w_cls (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (r_take && emit),
+      .in_ready (spad_cls_ready),
+      .in_data  (head.cls),
+      .out_valid(spad_cls_valid),
+      .out_ready(spad_pop),
+      .out_data (spad_cls),
+      .count    (spad_cls_count)
+  );
 
   // EVENTS
   assign data_beat = r_take && (head.kind == KIND_DATA);
@@ -283,12 +310,28 @@ module snr_dma_rd
       end
     end
 
-    assign class_pending[c] = (class_count_q[c] != '0) || !spad_w_idle;
+    logic                    line_push;
+    logic                    line_pop;
+    logic [SPAD_COUNT_W-1:0] line_count_q;
+
+    assign line_push = r_take && emit && (head.cls == job_class_e'(c));
+    assign line_pop  = spad_pop && (spad_cls == job_class_e'(c));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        line_count_q <= '0;
+      end else if (line_push != line_pop) begin
+        line_count_q <= line_push ? line_count_q + 1'b1 : line_count_q - 1'b1;
+      end
+    end
+
+    assign class_pending[c] = (class_count_q[c] != '0) || (line_count_q != '0);
   end
 
   // Responses come back in order on ID 0, so the ID and RLAST carry nothing
   // that the tracking queue does not already hold.
   logic unused_r;
-  assign unused_r = ^{m_axi_rid, m_axi_rlast, m_axi_rresp[0], chosen.lines, track_count};
+  assign unused_r = ^{m_axi_rid, m_axi_rlast, m_axi_rresp[0], chosen.lines, track_count, spad_cls_ready,
+                      spad_cls_valid, spad_cls_count};
 
 endmodule
