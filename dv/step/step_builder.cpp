@@ -510,6 +510,127 @@ bool conflict(const Foot& x, const Foot& y) {
          overlap(x.mw, y.mw) || overlap(x.mr, y.mw);
 }
 
+uint64_t ceil_div(uint64_t a, uint64_t b) { return (a + b - 1) / b; }
+
+// COST MODEL
+// Busy cycles of one op. DMA moves a 16-byte beat a cycle after a fixed
+// start and, for stores, the write-response wait. A GEMM streams ARRAY rows
+// per K-step and output tile. The vector unit makes one pass over a row per
+// input read, VECTOR_LANES elements a cycle. The optimizer takes a line group
+// a cycle for each tensor it reads.
+struct Cost {
+  uint64_t cycles = 0, mac = 0, bytes = 0;
+};
+
+Cost op_cost(const uint8_t* line, unsigned array, unsigned lanes) {
+  Cost c;
+  switch (line[0]) {
+    case OPC_DMA: {
+      DmaOp op = decode_dma(line);
+      c.bytes = 16 * uint64_t(op.rows) * ceil_div(op.row_bytes, 16);
+      c.cycles = c.bytes / 16 + (op.hdr.subop == DMA_STORE ? 120 : 80);
+      break;
+    }
+    case OPC_GEMM: {
+      GemmOp op = decode_gemm(line);
+      const uint64_t tiles = ceil_div(op.m, array) * ceil_div(op.n, array);
+      const uint64_t steps = ceil_div(op.k, array);
+      c.mac = tiles * steps * array;
+      c.cycles = c.mac + 3 * array + 40;
+      if (op.out_fmt == FMT_INT32 && steps < 4) c.cycles += tiles * array;
+      break;
+    }
+    case OPC_VEC: {
+      VecOp op = decode_vec(line);
+      unsigned passes = 1;
+      switch (op.hdr.subop) {
+        case VEC_SMAX_FWD:
+        case VEC_LN_FWD:
+        case VEC_LN_BWD:
+          passes = 3;
+          break;
+        case VEC_SMAX_BWD:
+          passes = 2;
+          break;
+        default:
+          break;
+      }
+      c.cycles = op.hdr.subop == VEC_TLOAD ? 40 : uint64_t(op.rows) * (passes * ceil_div(op.cols, lanes) + 8) + 20;
+      break;
+    }
+    case OPC_OPT: {
+      OptOp op = decode_opt(line);
+      c.cycles = ceil_div(uint64_t(op.count) * 4, kLineBytes) * (op.hdr.subop == OPT_ACC ? 2 : 3) + 20;
+      break;
+    }
+    default:
+      break;
+  }
+  return c;
+}
+
+// ISSUE MODEL
+// The sequencer as the specification describes it: ops issue in program
+// order, one at a time, to an idle unit, once every unit in the wait mask has
+// completed all it was given. An op is known complete once a later op waited
+// on its unit, and so is everything that op waited for.
+struct Issue {
+  struct Dyn {
+    Foot foot;
+    std::array<size_t, 4> known{};
+  };
+  std::vector<Dyn> dyn;
+  std::array<std::vector<size_t>, 4> by_unit;
+  std::array<size_t, 4> known{};
+  std::array<uint64_t, 4> free{};  // end of the last op of each unit
+  uint64_t last = 0;              // issue cycle of the last op
+  Estimate est;
+
+  uint8_t mask_for(const Foot& f, uint8_t mask) const {
+    for (unsigned v = 0; v < 4; v++) {
+      if (mask & (1u << v)) continue;
+      for (size_t i = known[v]; i < by_unit[v].size(); i++) {
+        if (conflict(f, dyn[by_unit[v][i]].foot)) {
+          mask |= uint8_t(1u << v);
+          break;
+        }
+      }
+    }
+    return mask;
+  }
+
+  uint64_t issue_at(const Foot& f, uint8_t mask) const {
+    uint64_t t = std::max(last + 1, free[f.unit]);
+    for (unsigned v = 0; v < 4; v++)
+      if (mask & (1u << v)) t = std::max(t, free[v]);
+    return t;
+  }
+
+  void add(Foot f, uint8_t mask, const Cost& cost) {
+    std::array<size_t, 4> next = known;
+    for (unsigned v = 0; v < 4; v++) {
+      if (!(mask & (1u << v)) || by_unit[v].empty()) continue;
+      next[v] = std::max(next[v], by_unit[v].size());
+      const Dyn& prior = dyn[by_unit[v].back()];
+      for (unsigned w = 0; w < 4; w++) next[w] = std::max(next[w], prior.known[w]);
+    }
+    known = next;
+    const uint64_t t = issue_at(f, mask);
+    last = t;
+    free[f.unit] = t + cost.cycles;
+    est.cycles = std::max(est.cycles, free[f.unit]);
+    est.busy[f.unit] += cost.cycles;
+    est.mac += cost.mac;
+    est.dma_bytes += cost.bytes;
+    est.dma_ops += f.unit == 0;
+    Dyn x;
+    x.foot = std::move(f);
+    x.known = known;
+    by_unit[x.foot.unit].push_back(dyn.size());
+    dyn.push_back(std::move(x));
+  }
+};
+
 }  // namespace
 
 // Walks the program as the sequencer runs it, loops and argument registers
@@ -517,18 +638,11 @@ bool conflict(const Foot& x, const Foot& y) {
 // its lines or bytes (read after write, write after read or write), unless
 // that op is already known complete: an op with a unit's bit issues only
 // after every earlier op of that unit completed, and so after everything
-// those ops waited for. Same-unit pairs get the bit too, because the
-// specification promises issue order on a unit, not that one op ends before
-// the next starts.
+// those ops waited for. Same-unit pairs get the bit too, although a unit
+// answers an op only after its writes, because it costs nothing: the op
+// waits for its own unit anyway.
 unsigned Builder::finalize() {
-  struct Dyn {
-    Foot foot;
-    std::array<size_t, 4> known{};  // per unit, ops before this position had completed at issue
-  };
-  std::vector<Dyn> dyn;
-  std::array<std::vector<size_t>, 4> by_unit;
-  std::array<size_t, 4> known{};
-
+  Issue model;
   std::array<uint32_t, kNumArgs> args{};
   std::array<bool, 2> busy{};
   std::array<uint32_t, 2> value{};
@@ -556,35 +670,106 @@ unsigned Builder::finalize() {
       }
       continue;
     }
-
-    Dyn x;
-    x.foot = footprint(line, args);
-    uint8_t mask = line[1];
-    for (unsigned v = 0; v < 4; v++) {
-      if (mask & (1u << v)) continue;
-      for (size_t i = known[v]; i < by_unit[v].size(); i++) {
-        if (conflict(x.foot, dyn[by_unit[v][i]].foot)) {
-          mask |= uint8_t(1u << v);
-          break;
-        }
-      }
-    }
-    line[1] = mask;
-
-    std::array<size_t, 4> next = known;
-    for (unsigned v = 0; v < 4; v++) {
-      if (!(mask & (1u << v)) || by_unit[v].empty()) continue;
-      next[v] = std::max(next[v], by_unit[v].size());
-      const Dyn& last = dyn[by_unit[v].back()];
-      for (unsigned w = 0; w < 4; w++) next[w] = std::max(next[w], last.known[w]);
-    }
-    known = next;
-    x.known = known;
-    by_unit[x.foot.unit].push_back(dyn.size());
-    dyn.push_back(std::move(x));
+    Foot f = footprint(line, args);
+    line[1] = model.mask_for(f, line[1]);
+    model.add(std::move(f), line[1], op_cost(line, array_, lanes_));
     pc++;
   }
+  estimate_ = model.est;
   return executed;
+}
+
+// LIST SCHEDULING
+// Within each stretch of ops that run once, the next op is the one that can
+// issue first on the issue model, among the ops whose predecessors are all
+// placed and that lie within a window past the oldest unplaced op. Ties keep
+// program order.
+void Builder::reorder() {
+  constexpr size_t kReorderWindow = 48;  // ops past the oldest unplaced one
+  std::vector<bool> in_loop(ops.size(), false);
+  for (size_t j = 0; j < ops.size(); j++) {
+    if (ops[j][0] != OPC_LOOP) continue;
+    const size_t target = decode_loop(ops[j].data()).target;
+    for (size_t i = target; i <= j && i < ops.size(); i++) in_loop[i] = true;
+  }
+  auto movable = [&](size_t i) {
+    const uint8_t code = ops[i][0];
+    return !in_loop[i] && (code == OPC_DMA || code == OPC_GEMM || code == OPC_VEC || code == OPC_OPT);
+  };
+
+  const std::array<uint32_t, kNumArgs> zero{};
+  size_t start = 0;
+  while (start < ops.size()) {
+    if (!movable(start)) {
+      start++;
+      continue;
+    }
+    size_t end = start;
+    while (end < ops.size() && movable(end)) end++;
+    const size_t n = end - start;
+
+    std::vector<Foot> feet(n);
+    std::vector<Cost> costs(n);
+    for (size_t i = 0; i < n; i++) {
+      feet[i] = footprint(ops[start + i].data(), zero);
+      costs[i] = op_cost(ops[start + i].data(), array_, lanes_);
+    }
+    // Predecessors, as counts still unplaced: every earlier op touching the
+    // same lines or bytes, and for the vector unit and the optimizer the
+    // previous op of the unit, because table loads, the loss and the norm
+    // are state that footprints do not show.
+    std::vector<unsigned> waiting(n, 0);
+    std::vector<std::vector<size_t>> followers(n);
+    std::array<size_t, 4> prev_of_unit{n, n, n, n};
+    for (size_t i = 0; i < n; i++) {
+      const unsigned u = feet[i].unit;
+      const bool ordered = u == 2 || u == 3;
+      for (size_t j = 0; j < i; j++) {
+        const bool chained = ordered && j == prev_of_unit[u];
+        if (!chained && !conflict(feet[i], feet[j])) continue;
+        waiting[i]++;
+        followers[j].push_back(i);
+      }
+      prev_of_unit[u] = i;
+    }
+
+    Issue model;
+    std::vector<size_t> order;
+    std::vector<bool> placed(n, false);
+    order.reserve(n);
+    size_t oldest = 0;
+    while (order.size() < n) {
+      while (placed[oldest]) oldest++;
+      size_t pick = n;
+      uint64_t best = 0;
+      uint8_t best_mask = 0;
+      for (size_t i = oldest; i < n && i < oldest + kReorderWindow; i++) {
+        if (placed[i] || waiting[i] != 0) continue;
+        const uint8_t mask = model.mask_for(feet[i], 0);
+        const uint64_t t = model.issue_at(feet[i], mask);
+        if (pick == n || t < best) {
+          pick = i;
+          best = t;
+          best_mask = mask;
+        }
+      }
+      if (pick == n) throw std::logic_error("reorder found no op to place");
+      placed[pick] = true;
+      for (size_t f : followers[pick]) waiting[f]--;
+      model.add(feet[pick], best_mask, costs[pick]);
+      order.push_back(pick);
+    }
+
+    std::vector<OpLine> moved(n);
+    std::vector<std::string> moved_notes(n);
+    for (size_t k = 0; k < n; k++) {
+      moved[k] = ops[start + order[k]];
+      moved_notes[k] = notes[start + order[k]];
+    }
+    std::copy(moved.begin(), moved.end(), ops.begin() + long(start));
+    std::copy(moved_notes.begin(), moved_notes.end(), notes.begin() + long(start));
+    start = end;
+  }
 }
 
 }  // namespace step

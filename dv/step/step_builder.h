@@ -53,6 +53,16 @@ struct Buf {
   Buf cols_of(unsigned first, unsigned count) const;
 };
 
+// Cycles of one run on a simple cost model of the units, for choosing an
+// op order and for reports. The RTL figures come from the testbench.
+struct Estimate {
+  uint64_t cycles = 0;
+  std::array<uint64_t, 4> busy{};  // DMA, GEMM, vector, optimizer
+  uint64_t mac = 0;
+  uint64_t dma_bytes = 0;
+  unsigned dma_ops = 0;
+};
+
 unsigned fmt_size(uint8_t fmt);
 uint32_t lines_for(unsigned cols, uint8_t fmt);
 
@@ -98,9 +108,22 @@ class Builder {
   void table_load(uint32_t line, unsigned id);
   void commit();
 
+  // Unit sizes of the cost model.
+  void set_cost(unsigned array, unsigned lanes) {
+    array_ = array;
+    lanes_ = lanes;
+  }
+
+  // Reorders the ops that run once (outside every loop body) so the units
+  // overlap. Two ops that touch the same lines or bytes keep their order, and
+  // so does every pair on the vector unit or the optimizer, so the results
+  // do not change.
+  void reorder();
+
   // Sets every wait mask from the data flow of the executed op sequence and
   // returns the number of ops one run executes.
   unsigned finalize();
+  const Estimate& estimate() const { return estimate_; }
 
  private:
   struct Span {
@@ -131,6 +154,8 @@ class Builder {
   std::vector<Loop> loops_;
   int next_loop_ = 0;
   std::array<Reg, snr::kNumArgs> regs_{};
+  unsigned array_ = 32, lanes_ = 16;
+  Estimate estimate_;
 };
 
 }  // namespace step

@@ -288,6 +288,12 @@ void describe(const StepImage& im) {
   std::printf("plan: T %u D %u, %u micro-batches, rows %u, ffn %u, queries %u, keys %u, %s\n", im.shape.t,
               im.shape.d, p.micro_batches, p.row_chunk, p.ffn_chunk, p.query_chunk, p.key_chunk,
               p.resident ? "resident working copies and accumulators" : "everything streamed");
+  const Estimate& e = im.estimate;
+  auto pct = [&](uint64_t part) { return e.cycles ? 100.0 * double(part) / double(e.cycles) : 0.0; };
+  std::printf("cost model: %llu cycles a step, busy DMA %.1f%%, GEMM %.1f%%, vector %.1f%%, optimizer %.1f%%, "
+              "MAC active %.1f%%; DMA %u ops, %llu bytes\n",
+              (unsigned long long)e.cycles, pct(e.busy[0]), pct(e.busy[1]), pct(e.busy[2]), pct(e.busy[3]), pct(e.mac),
+              e.dma_ops, (unsigned long long)e.dma_bytes);
 }
 
 StatusWord run_step(Bench& b, unsigned step_index) {
@@ -446,7 +452,7 @@ int main(int argc, char** argv) {
   Options o;
   o.hyper = default_hyper();
   if (argc < 2) {
-    std::fprintf(stderr, "usage: %s run|grad|train --case DIR [--build large|small] [--out DIR] [--steps N]\n", argv[0]);
+    std::fprintf(stderr, "usage: %s run|grad|train|plan --case DIR [--build large|small] [--out DIR] [--steps N]\n", argv[0]);
     return 2;
   }
   o.mode = argv[1];
@@ -474,6 +480,23 @@ int main(int argc, char** argv) {
   }
   int status = 0;
   try {
+    if (o.mode == "plan") {
+      Case c = load_case(o.case_dir);
+      StepImage im = build_step(c, default_plan(build_of(o.build), c.shape, o.micro_batches), o.hyper);
+      describe(im);
+      // DMA bytes by op note, for the op lines as written (loop bodies once)
+      std::map<std::string, std::pair<unsigned, uint64_t>> bytes;
+      for (size_t i = 0; i < im.program.size(); i++) {
+        if (im.program[i][0] != OPC_DMA) continue;
+        DmaOp op = decode_dma(im.program[i].data());
+        auto& b = bytes[im.notes[i]];
+        b.first++;
+        b.second += 16ull * op.rows * ((op.row_bytes + 15) / 16);
+      }
+      for (const auto& kv : bytes)
+        std::printf("  %-36s %4u ops %9llu bytes\n", kv.first.c_str(), kv.second.first, (unsigned long long)kv.second.second);
+      return 0;
+    }
     if (o.listing) {
       Case c = load_case(o.case_dir);
       StepImage im = build_step(c, default_plan(build_of(o.build), c.shape, o.micro_batches), o.hyper);

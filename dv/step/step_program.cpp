@@ -75,7 +75,10 @@ class Layer {
  public:
   Layer(const Case& c, const Plan& plan, const Hyper& hyper, uint32_t prog_lines, bool check);
   void emit();
-  unsigned finalize() { return b_.finalize(); }
+  unsigned finalize() {
+    if (plan_.unroll) b_.reorder();
+    return b_.finalize();
+  }
   StepImage image() const;
 
  private:
@@ -109,7 +112,7 @@ class Layer {
   // every view it takes can follow a loop index, otherwise unrolled.
   template <typename Body>
   void chunks(unsigned count, bool loop, Body body) {
-    if (loop && count > 1 && b_.open_loops() < 2) {
+    if (loop && !plan_.unroll && count > 1 && b_.open_loops() < 2) {
       Idx v = b_.begin_loop(count);
       body(v);
       b_.end_loop();
@@ -167,6 +170,7 @@ Layer::Layer(const Case& c, const Plan& plan, const Hyper& hyper, uint32_t prog_
       s_(c.shape),
       b_(plan.win_base + prog_lines, plan.win_limit, check),
       prog_lines_(prog_lines) {
+  b_.set_cost(plan.build.array, plan.build.vec_lanes);
   const Shape& s = s_;
   if (s.d % s.heads != 0 || s.rank % 16 != 0 || s.d % 32 != 0 || s.ffn % 32 != 0)
     throw std::runtime_error("shape not supported");
@@ -338,6 +342,13 @@ void Layer::lay_out_memory() {
 // stay in the scratchpad for the whole step.
 void Layer::lay_out_resident() {
   consts_ = b_.alloc_lines("constants", uint32_t(memory_[0].bytes.size() / kLineBytes));
+  auto keep = [&](Mat& m) {
+    Buf b = b_.alloc(m.name, m.rows, m.cols, m.fmt, m.exp, m.mul);
+    m.in_spad = true;
+    m.line = b.line;
+    m.lpitch = b.lpitch;
+  };
+  for (const std::string& name : plan_.resident_frozen) keep(frozen_.at(name));
   if (!plan_.resident) return;
   for (Param& p : params_) {
     Buf w = b_.alloc(p.wc.name, p.wc.rows, p.wc.cols, FMT_INT16, p.wc.exp);
@@ -491,11 +502,7 @@ void Layer::mse(const Buf& y, const Buf& t, const Buf& dy) {
 void Layer::emit() {
   init();
   microbatch(Idx(0), true);
-  if (plan_.micro_batches > 1) {
-    Idx m = b_.begin_loop(plan_.micro_batches - 1);
-    microbatch(m + Idx(1), false);
-    b_.end_loop();
-  }
+  if (plan_.micro_batches > 1) chunks(plan_.micro_batches - 1, true, [&](Idx m) { microbatch(m + Idx(1), false); });
   optimizer();
   b_.commit();
 }
@@ -504,6 +511,10 @@ void Layer::init() {
   b_.dma(false, kEntryConst, Idx(0), uint32_t(consts_.lines() * kLineBytes), consts_.lines() * kLineBytes, 1,
          consts_.line, 1, "load tables");
   for (unsigned id = 0; id < kNumTables; id++) b_.table_load(consts_.line + table_line_[id], id);
+  for (const std::string& name : plan_.resident_frozen) {
+    const Mat& m = frozen_.at(name);
+    b_.dma(false, m.entry, m.offset, m.pitch, m.cols, uint16_t(m.rows), m.line, uint16_t(m.lpitch), "load " + name);
+  }
   if (!plan_.resident) return;
   for (Param& p : params_) {
     b_.dma(false, p.wc.entry, Idx(0), p.wc.pitch, p.wc.cols * 2, uint16_t(p.wc.rows), p.wc.line,
@@ -599,263 +610,267 @@ void Layer::sum_into(Buf& acc, Buf& spare, Buf& part, bool first, bool grad, con
 // FORWARD
 void Layer::forward_qkv() {
   const unsigned T = s_.t, D = s_.d, R = s_.rank, Tc = plan_.row_chunk;
-  Idx r = b_.begin_loop(T / Tc) * Tc;
-  Buf x = b_.load(spill("seq"), r, Tc, Idx(0), D);
-  Buf gamma = wc("ln1_gamma", Idx(0), 1), beta = wc("ln1_beta", Idx(0), 1);
-  Buf n1 = b_.alloc("n1", Tc, D, FMT_INT16, frac("n1"));
-  Buf xh = b_.dest(spill("xhat1"), r, Tc, Idx(0), D);
-  Buf rs = b_.dest(spill("rstd1"), r, Tc, Idx(0), 1);
-  ln_fwd(x, gamma, beta, n1, xh, rs);
-  b_.store(xh, spill("xhat1"), r, Idx(0));
-  b_.store(rs, spill("rstd1"), r, Idx(0));
-  for (Buf* buf : {&x, &gamma, &beta, &xh, &rs}) b_.release(*buf);
+  chunks(T / Tc, true, [&](Idx pass) {
+    Idx r = pass * Tc;
+    Buf x = b_.load(spill("seq"), r, Tc, Idx(0), D);
+    Buf gamma = wc("ln1_gamma", Idx(0), 1), beta = wc("ln1_beta", Idx(0), 1);
+    Buf n1 = b_.alloc("n1", Tc, D, FMT_INT16, frac("n1"));
+    Buf xh = b_.dest(spill("xhat1"), r, Tc, Idx(0), D);
+    Buf rs = b_.dest(spill("rstd1"), r, Tc, Idx(0), 1);
+    ln_fwd(x, gamma, beta, n1, xh, rs);
+    b_.store(xh, spill("xhat1"), r, Idx(0));
+    b_.store(rs, spill("rstd1"), r, Idx(0));
+    for (Buf* buf : {&x, &gamma, &beta, &xh, &rs}) b_.release(*buf);
 
-  for (const char* name : {"q", "k", "v"}) {
-    const std::string n = name;
-    Buf down = wc(n + "_a", Idx(0), D);
-    Buf u = b_.dest(spill("u" + n), r, Tc, Idx(0), R);
-    b_.gemm(GEMM_AB, n1, down, u, false, "n1 x " + n + "_a");
-    b_.release(down);
-    Buf out = b_.dest(spill(n), r, Tc, Idx(0), D);
-    project(n1, "w" + n, u, n + "_b", out, false, n);
-    b_.store(u, spill("u" + n), r, Idx(0));
-    b_.store(out, spill(n), r, Idx(0));
-    b_.release(u);
-    b_.release(out);
-  }
-  b_.release(n1);
-  b_.end_loop();
+    for (const char* name : {"q", "k", "v"}) {
+      const std::string n = name;
+      Buf down = wc(n + "_a", Idx(0), D);
+      Buf u = b_.dest(spill("u" + n), r, Tc, Idx(0), R);
+      b_.gemm(GEMM_AB, n1, down, u, false, "n1 x " + n + "_a");
+      b_.release(down);
+      Buf out = b_.dest(spill(n), r, Tc, Idx(0), D);
+      project(n1, "w" + n, u, n + "_b", out, false, n);
+      b_.store(u, spill("u" + n), r, Idx(0));
+      b_.store(out, spill(n), r, Idx(0));
+      b_.release(u);
+      b_.release(out);
+    }
+    b_.release(n1);
+  });
 }
 
 void Layer::forward_attention() {
   const unsigned T = s_.t, hd = s_.head_dim(), Tq = plan_.query_chunk;
-  Idx col = b_.begin_loop(s_.heads) * hd;
-  Buf q = b_.load(spill("q"), Idx(0), T, col, hd);
-  Buf k = b_.load(spill("k"), Idx(0), T, col, hd);
-  Buf v = b_.load(spill("v"), Idx(0), T, col, hd);
-  for (unsigned q0 = 0; q0 < T; q0 += Tq) {
-    const unsigned end = q0 + Tq;
-    Buf s = b_.alloc("s", Tq, end, FMT_INT16, frac("s"));
-    b_.gemm(GEMM_ABT, q.rows_of(q0, Tq), k.rows_of(0, end), s, false, "scores", sqrt_mul_, sqrt_exp_);
-    Buf p = b_.alloc("p", Tq, end, FMT_INT16, frac("p"));
-    softmax(s, p, q0, false);
-    b_.release(s);
-    Buf ctx = b_.dest(spill("ctx"), Idx(q0), Tq, col, hd);
-    b_.gemm(GEMM_AB, p, v.rows_of(0, end), ctx, false, "context");
-    b_.release(p);
-    b_.store(ctx, spill("ctx"), Idx(q0), col);
-    b_.release(ctx);
-  }
-  for (Buf* buf : {&q, &k, &v}) b_.release(*buf);
-  b_.end_loop();
+  chunks(s_.heads, true, [&](Idx pass) {
+    Idx col = pass * hd;
+    Buf q = b_.load(spill("q"), Idx(0), T, col, hd);
+    Buf k = b_.load(spill("k"), Idx(0), T, col, hd);
+    Buf v = b_.load(spill("v"), Idx(0), T, col, hd);
+    for (unsigned q0 = 0; q0 < T; q0 += Tq) {
+      const unsigned end = q0 + Tq;
+      Buf s = b_.alloc("s", Tq, end, FMT_INT16, frac("s"));
+      b_.gemm(GEMM_ABT, q.rows_of(q0, Tq), k.rows_of(0, end), s, false, "scores", sqrt_mul_, sqrt_exp_);
+      Buf p = b_.alloc("p", Tq, end, FMT_INT16, frac("p"));
+      softmax(s, p, q0, false);
+      b_.release(s);
+      Buf ctx = b_.dest(spill("ctx"), Idx(q0), Tq, col, hd);
+      b_.gemm(GEMM_AB, p, v.rows_of(0, end), ctx, false, "context");
+      b_.release(p);
+      b_.store(ctx, spill("ctx"), Idx(q0), col);
+      b_.release(ctx);
+    }
+    for (Buf* buf : {&q, &k, &v}) b_.release(*buf);
+  });
 }
 
 void Layer::forward_out_ffn() {
   const unsigned T = s_.t, D = s_.d, R = s_.rank, F = s_.ffn, Tc = plan_.row_chunk, Fc = plan_.ffn_chunk;
-  Idx r = b_.begin_loop(T / Tc) * Tc;
+  chunks(T / Tc, true, [&](Idx pass) {
+    Idx r = pass * Tc;
 
-  // attention output and residual
-  Buf ctx = b_.load(spill("ctx"), r, Tc, Idx(0), D);
-  Buf down = wc("o_a", Idx(0), D);
-  Buf uo = b_.dest(spill("uo"), r, Tc, Idx(0), R);
-  b_.gemm(GEMM_AB, ctx, down, uo, false, "ctx x o_a");
-  b_.release(down);
-  Buf attn = b_.alloc("attn", Tc, D, FMT_INT16, frac("attn"));
-  project(ctx, "wo", uo, "o_b", attn, false, "o");
-  b_.store(uo, spill("uo"), r, Idx(0));
-  b_.release(uo);
-  b_.release(ctx);
-  Buf x = b_.load(spill("seq"), r, Tc, Idx(0), D);
-  Buf h1 = b_.alloc("h1", Tc, D, FMT_INT16, frac("h1"));
-  vadd(x, attn, h1, false, "residual 1");
-  b_.release(x);
-  b_.release(attn);
+    // attention output and residual
+    Buf ctx = b_.load(spill("ctx"), r, Tc, Idx(0), D);
+    Buf down = wc("o_a", Idx(0), D);
+    Buf uo = b_.dest(spill("uo"), r, Tc, Idx(0), R);
+    b_.gemm(GEMM_AB, ctx, down, uo, false, "ctx x o_a");
+    b_.release(down);
+    Buf attn = b_.alloc("attn", Tc, D, FMT_INT16, frac("attn"));
+    project(ctx, "wo", uo, "o_b", attn, false, "o");
+    b_.store(uo, spill("uo"), r, Idx(0));
+    b_.release(uo);
+    b_.release(ctx);
+    Buf x = b_.load(spill("seq"), r, Tc, Idx(0), D);
+    Buf h1 = b_.alloc("h1", Tc, D, FMT_INT16, frac("h1"));
+    vadd(x, attn, h1, false, "residual 1");
+    b_.release(x);
+    b_.release(attn);
 
-  // second LayerNorm
-  Buf gamma = wc("ln2_gamma", Idx(0), 1), beta = wc("ln2_beta", Idx(0), 1);
-  Buf n2 = b_.alloc("n2", Tc, D, FMT_INT16, frac("n2"));
-  Buf xh = b_.dest(spill("xhat2"), r, Tc, Idx(0), D);
-  Buf rs = b_.dest(spill("rstd2"), r, Tc, Idx(0), 1);
-  ln_fwd(h1, gamma, beta, n2, xh, rs);
-  b_.store(xh, spill("xhat2"), r, Idx(0));
-  b_.store(rs, spill("rstd2"), r, Idx(0));
-  for (Buf* buf : {&gamma, &beta, &xh, &rs}) b_.release(*buf);
+    // second LayerNorm
+    Buf gamma = wc("ln2_gamma", Idx(0), 1), beta = wc("ln2_beta", Idx(0), 1);
+    Buf n2 = b_.alloc("n2", Tc, D, FMT_INT16, frac("n2"));
+    Buf xh = b_.dest(spill("xhat2"), r, Tc, Idx(0), D);
+    Buf rs = b_.dest(spill("rstd2"), r, Tc, Idx(0), 1);
+    ln_fwd(h1, gamma, beta, n2, xh, rs);
+    b_.store(xh, spill("xhat2"), r, Idx(0));
+    b_.store(rs, spill("rstd2"), r, Idx(0));
+    for (Buf* buf : {&gamma, &beta, &xh, &rs}) b_.release(*buf);
 
-  // feed-forward in column chunks
-  Buf a1 = wc("f1_a", Idx(0), D);
-  Buf u1 = b_.dest(spill("u1"), r, Tc, Idx(0), R);
-  b_.gemm(GEMM_AB, n2, a1, u1, false, "n2 x f1_a");
-  b_.release(a1);
-  Buf f = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc")), f_spare = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
-  Buf u2 = b_.alloc("acc", Tc, R, FMT_INT32, frac("acc")), u2_spare = b_.alloc("acc", Tc, R, FMT_INT32, frac("acc"));
-  zero(n2, f, false);
-  zero(u1, u2, false);
-  // Two chunks a pass, so each running sum goes there and back.
-  chunks(F / (2 * Fc), !plan_.resident, [&](Idx pair) {
-    for (unsigned half = 0; half < 2; half++) {
-      Idx j = pair * (2 * Fc) + Idx(half * Fc);
-      Buf w1 = b_.load(frozen_.at("w1"), Idx(0), D, j, Fc);
-      Buf z1 = b_.alloc("acc", Tc, Fc, FMT_INT32, frac("acc"));
-      b_.gemm(GEMM_AB, n2, w1, z1, false, "n2 x w1");
-      b_.release(w1);
-      Buf b1 = wc("f1_b", j, Fc);
-      Buf z2 = b_.alloc("acc", Tc, Fc, FMT_INT32, frac("acc"));
-      b_.gemm(GEMM_ABT, u1, b1, z2, false, "u1 x f1_b^T");
-      b_.release(b1);
-      Buf z = b_.alloc("z", Tc, Fc, FMT_INT16, frac("z"));
-      vadd(z1, z2, z, false, "z");
-      b_.release(z1);
-      b_.release(z2);
-      Buf g = b_.dest(spill("g"), r, Tc, j, Fc);
-      Buf gd = b_.dest(spill("gd"), r, Tc, j, Fc);
-      gelu(z, g, gd);
-      b_.release(z);
-      b_.store(gd, spill("gd"), r, j);
-      b_.release(gd);
+    // feed-forward in column chunks
+    Buf a1 = wc("f1_a", Idx(0), D);
+    Buf u1 = b_.dest(spill("u1"), r, Tc, Idx(0), R);
+    b_.gemm(GEMM_AB, n2, a1, u1, false, "n2 x f1_a");
+    b_.release(a1);
+    Buf f = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc")), f_spare = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
+    Buf u2 = b_.alloc("acc", Tc, R, FMT_INT32, frac("acc")), u2_spare = b_.alloc("acc", Tc, R, FMT_INT32, frac("acc"));
+    zero(n2, f, false);
+    zero(u1, u2, false);
+    // Two chunks a pass, so each running sum goes there and back.
+    chunks(F / (2 * Fc), !plan_.resident, [&](Idx pair) {
+      for (unsigned half = 0; half < 2; half++) {
+        Idx j = pair * (2 * Fc) + Idx(half * Fc);
+        Buf w1 = b_.load(frozen_.at("w1"), Idx(0), D, j, Fc);
+        Buf z1 = b_.alloc("acc", Tc, Fc, FMT_INT32, frac("acc"));
+        b_.gemm(GEMM_AB, n2, w1, z1, false, "n2 x w1");
+        b_.release(w1);
+        Buf b1 = wc("f1_b", j, Fc);
+        Buf z2 = b_.alloc("acc", Tc, Fc, FMT_INT32, frac("acc"));
+        b_.gemm(GEMM_ABT, u1, b1, z2, false, "u1 x f1_b^T");
+        b_.release(b1);
+        Buf z = b_.alloc("z", Tc, Fc, FMT_INT16, frac("z"));
+        vadd(z1, z2, z, false, "z");
+        b_.release(z1);
+        b_.release(z2);
+        Buf g = b_.dest(spill("g"), r, Tc, j, Fc);
+        Buf gd = b_.dest(spill("gd"), r, Tc, j, Fc);
+        gelu(z, g, gd);
+        b_.release(z);
+        b_.store(gd, spill("gd"), r, j);
+        b_.release(gd);
 
-      Buf w2 = b_.load(frozen_.at("w2"), j, Fc, Idx(0), D);
-      Buf fp = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
-      b_.gemm(GEMM_AB, g, w2, fp, false, "g x w2");
-      b_.release(w2);
-      vadd(half ? f_spare : f, fp, half ? f : f_spare, false, "ffn sum");
-      b_.release(fp);
-      Buf a2 = wc("f2_a", j, Fc);
-      Buf up = b_.alloc("acc", Tc, R, FMT_INT32, frac("acc"));
-      b_.gemm(GEMM_AB, g, a2, up, false, "g x f2_a");
-      b_.release(a2);
-      vadd(half ? u2_spare : u2, up, half ? u2 : u2_spare, false, "u2 sum");
-      b_.release(up);
-      b_.store(g, spill("g"), r, j);
-      b_.release(g);
-    }
+        Buf w2 = b_.load(frozen_.at("w2"), j, Fc, Idx(0), D);
+        Buf fp = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
+        b_.gemm(GEMM_AB, g, w2, fp, false, "g x w2");
+        b_.release(w2);
+        vadd(half ? f_spare : f, fp, half ? f : f_spare, false, "ffn sum");
+        b_.release(fp);
+        Buf a2 = wc("f2_a", j, Fc);
+        Buf up = b_.alloc("acc", Tc, R, FMT_INT32, frac("acc"));
+        b_.gemm(GEMM_AB, g, a2, up, false, "g x f2_a");
+        b_.release(a2);
+        vadd(half ? u2_spare : u2, up, half ? u2 : u2_spare, false, "u2 sum");
+        b_.release(up);
+        b_.store(g, spill("g"), r, j);
+        b_.release(g);
+      }
+    });
+    b_.release(f_spare);
+    b_.release(u2_spare);
+    b_.store(u1, spill("u1"), r, Idx(0));
+    b_.release(u1);
+    b_.release(n2);
+
+    Buf u2s = b_.dest(spill("u2"), r, Tc, Idx(0), R);
+    convert(u2, u2s, false, "u2");
+    b_.release(u2);
+    Buf b2 = wc("f2_b", Idx(0), D);
+    Buf fl = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
+    b_.gemm(GEMM_ABT, u2s, b2, fl, false, "u2 x f2_b^T");
+    b_.release(b2);
+    b_.store(u2s, spill("u2"), r, Idx(0));
+    b_.release(u2s);
+    Buf ffn = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
+    vadd(f, fl, ffn, false, "ffn");
+    b_.release(f);
+    b_.release(fl);
+    Buf y = b_.alloc("y", Tc, D, FMT_INT32, frac("y"));
+    vadd(h1, ffn, y, false, "residual 2");
+    b_.release(h1);
+    b_.release(ffn);
+
+    // loss gradient against the next vector
+    Buf t = b_.load(spill("seq"), r + Idx(1), Tc, Idx(0), D, "load target");
+    Buf dy = b_.dest(spill("dy"), r, Tc, Idx(0), D);
+    mse(y, t, dy);
+    b_.store(dy, spill("dy"), r, Idx(0));
+    for (Buf* buf : {&y, &t, &dy}) b_.release(*buf);
   });
-  b_.release(f_spare);
-  b_.release(u2_spare);
-  b_.store(u1, spill("u1"), r, Idx(0));
-  b_.release(u1);
-  b_.release(n2);
-
-  Buf u2s = b_.dest(spill("u2"), r, Tc, Idx(0), R);
-  convert(u2, u2s, false, "u2");
-  b_.release(u2);
-  Buf b2 = wc("f2_b", Idx(0), D);
-  Buf fl = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
-  b_.gemm(GEMM_ABT, u2s, b2, fl, false, "u2 x f2_b^T");
-  b_.release(b2);
-  b_.store(u2s, spill("u2"), r, Idx(0));
-  b_.release(u2s);
-  Buf ffn = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
-  vadd(f, fl, ffn, false, "ffn");
-  b_.release(f);
-  b_.release(fl);
-  Buf y = b_.alloc("y", Tc, D, FMT_INT32, frac("y"));
-  vadd(h1, ffn, y, false, "residual 2");
-  b_.release(h1);
-  b_.release(ffn);
-
-  // loss gradient against the next vector
-  Buf t = b_.load(spill("seq"), r + Idx(1), Tc, Idx(0), D, "load target");
-  Buf dy = b_.dest(spill("dy"), r, Tc, Idx(0), D);
-  mse(y, t, dy);
-  b_.store(dy, spill("dy"), r, Idx(0));
-  for (Buf* buf : {&y, &t, &dy}) b_.release(*buf);
-  b_.end_loop();
 }
 
 // BACKWARD
 void Layer::backward_ffn_out() {
   const unsigned T = s_.t, D = s_.d, R = s_.rank, F = s_.ffn, Tc = plan_.row_chunk, Fc = plan_.ffn_chunk;
-  Idx r = b_.begin_loop(T / Tc) * Tc;
-  Buf dy = b_.load(spill("dy"), r, Tc, Idx(0), D);
-  Buf b2 = wc("f2_b", Idx(0), D);
-  Buf dv2 = b_.dest(spill("dv2"), r, Tc, Idx(0), R);
-  b_.gemm(GEMM_AB, dy, b2, dv2, true, "dy x f2_b");
-  b_.release(b2);
+  chunks(T / Tc, true, [&](Idx pass) {
+    Idx r = pass * Tc;
+    Buf dy = b_.load(spill("dy"), r, Tc, Idx(0), D);
+    Buf b2 = wc("f2_b", Idx(0), D);
+    Buf dv2 = b_.dest(spill("dv2"), r, Tc, Idx(0), R);
+    b_.gemm(GEMM_AB, dy, b2, dv2, true, "dy x f2_b");
+    b_.release(b2);
 
-  Buf dn2 = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc")), dn2_spare = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
-  Buf dv1 = b_.alloc("acc", Tc, R, FMT_INT32, frac("acc")), dv1_spare = b_.alloc("acc", Tc, R, FMT_INT32, frac("acc"));
-  zero(dy, dn2, true);
-  zero(dv2, dv1, true);
-  chunks(F / (2 * Fc), !plan_.resident, [&](Idx pair) {
-    for (unsigned half = 0; half < 2; half++) {
-      Idx j = pair * (2 * Fc) + Idx(half * Fc);
-      Buf w2 = b_.load(frozen_.at("w2"), j, Fc, Idx(0), D);
-      Buf dg1 = b_.alloc("acc", Tc, Fc, FMT_INT32, frac("acc"));
-      b_.gemm(GEMM_ABT, dy, w2, dg1, true, "dy x w2^T");
-      b_.release(w2);
-      Buf a2 = wc("f2_a", j, Fc);
-      Buf dg2 = b_.alloc("acc", Tc, Fc, FMT_INT32, frac("acc"));
-      b_.gemm(GEMM_ABT, dv2, a2, dg2, true, "dv2 x f2_a^T");
-      b_.release(a2);
-      Buf dg = b_.alloc("dg", Tc, Fc, FMT_INT16, frac("dg"));
-      vadd(dg1, dg2, dg, true, "dg");
-      b_.release(dg1);
-      b_.release(dg2);
-      Buf gd = b_.load(spill("gd"), r, Tc, j, Fc);
-      Buf dz = b_.dest(spill("dz"), r, Tc, j, Fc);
-      vmul(dg, gd, dz, true, "dz");
-      b_.release(dg);
-      b_.release(gd);
+    Buf dn2 = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc")), dn2_spare = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
+    Buf dv1 = b_.alloc("acc", Tc, R, FMT_INT32, frac("acc")), dv1_spare = b_.alloc("acc", Tc, R, FMT_INT32, frac("acc"));
+    zero(dy, dn2, true);
+    zero(dv2, dv1, true);
+    chunks(F / (2 * Fc), !plan_.resident, [&](Idx pair) {
+      for (unsigned half = 0; half < 2; half++) {
+        Idx j = pair * (2 * Fc) + Idx(half * Fc);
+        Buf w2 = b_.load(frozen_.at("w2"), j, Fc, Idx(0), D);
+        Buf dg1 = b_.alloc("acc", Tc, Fc, FMT_INT32, frac("acc"));
+        b_.gemm(GEMM_ABT, dy, w2, dg1, true, "dy x w2^T");
+        b_.release(w2);
+        Buf a2 = wc("f2_a", j, Fc);
+        Buf dg2 = b_.alloc("acc", Tc, Fc, FMT_INT32, frac("acc"));
+        b_.gemm(GEMM_ABT, dv2, a2, dg2, true, "dv2 x f2_a^T");
+        b_.release(a2);
+        Buf dg = b_.alloc("dg", Tc, Fc, FMT_INT16, frac("dg"));
+        vadd(dg1, dg2, dg, true, "dg");
+        b_.release(dg1);
+        b_.release(dg2);
+        Buf gd = b_.load(spill("gd"), r, Tc, j, Fc);
+        Buf dz = b_.dest(spill("dz"), r, Tc, j, Fc);
+        vmul(dg, gd, dz, true, "dz");
+        b_.release(dg);
+        b_.release(gd);
 
-      Buf w1 = b_.load(frozen_.at("w1"), Idx(0), D, j, Fc);
-      Buf dp = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
-      b_.gemm(GEMM_ABT, dz, w1, dp, true, "dz x w1^T");
-      b_.release(w1);
-      vadd(half ? dn2_spare : dn2, dp, half ? dn2 : dn2_spare, true, "dn2 sum");
-      b_.release(dp);
-      Buf b1 = wc("f1_b", j, Fc);
-      Buf vp = b_.alloc("acc", Tc, R, FMT_INT32, frac("acc"));
-      b_.gemm(GEMM_AB, dz, b1, vp, true, "dz x f1_b");
-      b_.release(b1);
-      vadd(half ? dv1_spare : dv1, vp, half ? dv1 : dv1_spare, true, "dv1 sum");
-      b_.release(vp);
-      b_.store(dz, spill("dz"), r, j);
-      b_.release(dz);
-    }
+        Buf w1 = b_.load(frozen_.at("w1"), Idx(0), D, j, Fc);
+        Buf dp = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
+        b_.gemm(GEMM_ABT, dz, w1, dp, true, "dz x w1^T");
+        b_.release(w1);
+        vadd(half ? dn2_spare : dn2, dp, half ? dn2 : dn2_spare, true, "dn2 sum");
+        b_.release(dp);
+        Buf b1 = wc("f1_b", j, Fc);
+        Buf vp = b_.alloc("acc", Tc, R, FMT_INT32, frac("acc"));
+        b_.gemm(GEMM_AB, dz, b1, vp, true, "dz x f1_b");
+        b_.release(b1);
+        vadd(half ? dv1_spare : dv1, vp, half ? dv1 : dv1_spare, true, "dv1 sum");
+        b_.release(vp);
+        b_.store(dz, spill("dz"), r, j);
+        b_.release(dz);
+      }
+    });
+    b_.release(dn2_spare);
+    b_.release(dv1_spare);
+
+    Buf dv1s = b_.dest(spill("dv1"), r, Tc, Idx(0), R);
+    convert(dv1, dv1s, true, "dv1");
+    b_.release(dv1);
+    Buf a1 = wc("f1_a", Idx(0), D);
+    Buf low = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
+    b_.gemm(GEMM_ABT, dv1s, a1, low, true, "dv1 x f1_a^T");
+    b_.release(a1);
+    b_.store(dv1s, spill("dv1"), r, Idx(0));
+    b_.release(dv1s);
+    Buf dn2s = b_.dest(spill("dn2"), r, Tc, Idx(0), D);
+    vadd(dn2, low, dn2s, true, "dn2");
+    b_.release(dn2);
+    b_.release(low);
+
+    // second LayerNorm and the residual
+    Buf gamma = wc("ln2_gamma", Idx(0), 1);
+    Buf xh = b_.load(spill("xhat2"), r, Tc, Idx(0), D);
+    Buf rs = b_.load(spill("rstd2"), r, Tc, Idx(0), 1);
+    Buf dln = b_.alloc("dh1", Tc, D, FMT_INT16, frac("dh1"));
+    ln_bwd(dn2s, gamma, xh, rs, dln);
+    b_.store(dn2s, spill("dn2"), r, Idx(0));
+    for (Buf* buf : {&gamma, &xh, &rs, &dn2s}) b_.release(*buf);
+    Buf dh1 = b_.dest(spill("dh1"), r, Tc, Idx(0), D);
+    vadd(dln, dy, dh1, true, "dh1");
+    b_.release(dln);
+    b_.release(dy);
+
+    // attention output projection
+    Buf bo = wc("o_b", Idx(0), D);
+    Buf dvo = b_.dest(spill("dvo"), r, Tc, Idx(0), R);
+    b_.gemm(GEMM_AB, dh1, bo, dvo, true, "dh1 x o_b");
+    b_.release(bo);
+    Buf dc = b_.dest(spill("dc"), r, Tc, Idx(0), D);
+    project_back(dh1, "wo", dvo, "o_a", dc, "dc");
+    b_.store(dh1, spill("dh1"), r, Idx(0));
+    b_.store(dvo, spill("dvo"), r, Idx(0));
+    b_.store(dc, spill("dc"), r, Idx(0));
+    b_.store(dv2, spill("dv2"), r, Idx(0));
+    for (Buf* buf : {&dh1, &dvo, &dc, &dv2}) b_.release(*buf);
   });
-  b_.release(dn2_spare);
-  b_.release(dv1_spare);
-
-  Buf dv1s = b_.dest(spill("dv1"), r, Tc, Idx(0), R);
-  convert(dv1, dv1s, true, "dv1");
-  b_.release(dv1);
-  Buf a1 = wc("f1_a", Idx(0), D);
-  Buf low = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
-  b_.gemm(GEMM_ABT, dv1s, a1, low, true, "dv1 x f1_a^T");
-  b_.release(a1);
-  b_.store(dv1s, spill("dv1"), r, Idx(0));
-  b_.release(dv1s);
-  Buf dn2s = b_.dest(spill("dn2"), r, Tc, Idx(0), D);
-  vadd(dn2, low, dn2s, true, "dn2");
-  b_.release(dn2);
-  b_.release(low);
-
-  // second LayerNorm and the residual
-  Buf gamma = wc("ln2_gamma", Idx(0), 1);
-  Buf xh = b_.load(spill("xhat2"), r, Tc, Idx(0), D);
-  Buf rs = b_.load(spill("rstd2"), r, Tc, Idx(0), 1);
-  Buf dln = b_.alloc("dh1", Tc, D, FMT_INT16, frac("dh1"));
-  ln_bwd(dn2s, gamma, xh, rs, dln);
-  b_.store(dn2s, spill("dn2"), r, Idx(0));
-  for (Buf* buf : {&gamma, &xh, &rs, &dn2s}) b_.release(*buf);
-  Buf dh1 = b_.dest(spill("dh1"), r, Tc, Idx(0), D);
-  vadd(dln, dy, dh1, true, "dh1");
-  b_.release(dln);
-  b_.release(dy);
-
-  // attention output projection
-  Buf bo = wc("o_b", Idx(0), D);
-  Buf dvo = b_.dest(spill("dvo"), r, Tc, Idx(0), R);
-  b_.gemm(GEMM_AB, dh1, bo, dvo, true, "dh1 x o_b");
-  b_.release(bo);
-  Buf dc = b_.dest(spill("dc"), r, Tc, Idx(0), D);
-  project_back(dh1, "wo", dvo, "o_a", dc, "dc");
-  b_.store(dh1, spill("dh1"), r, Idx(0));
-  b_.store(dvo, spill("dvo"), r, Idx(0));
-  b_.store(dc, spill("dc"), r, Idx(0));
-  b_.store(dv2, spill("dv2"), r, Idx(0));
-  for (Buf* buf : {&dh1, &dvo, &dc, &dv2}) b_.release(*buf);
-  b_.end_loop();
 }
 
 // Per head: scores and probabilities again, then dP, dS and dQ by query
@@ -864,81 +879,83 @@ void Layer::backward_ffn_out() {
 void Layer::backward_attention() {
   const unsigned T = s_.t, hd = s_.head_dim(), Tq = plan_.query_chunk, Tk = plan_.key_chunk;
   const bool whole = Tq == T && Tk == T;
-  Idx col = b_.begin_loop(s_.heads) * hd;
-  Buf q = b_.load(spill("q"), Idx(0), T, col, hd);
-  Buf k = b_.load(spill("k"), Idx(0), T, col, hd);
-  Buf v = b_.load(spill("v"), Idx(0), T, col, hd);
-  Buf dc = b_.load(spill("dc"), Idx(0), T, col, hd);
-  Buf p_keep, ds_keep;
-  for (unsigned q0 = 0; q0 < T; q0 += Tq) {
-    Buf s = b_.alloc("s", Tq, T, FMT_INT16, frac("s"));
-    b_.gemm(GEMM_ABT, q.rows_of(q0, Tq), k, s, true, "scores", sqrt_mul_, sqrt_exp_);
-    Buf p = b_.alloc("p", Tq, T, FMT_INT16, frac("p"));
-    softmax(s, p, q0, true);
-    b_.release(s);
-    Buf dp = b_.alloc("dp", Tq, T, FMT_INT16, frac("dp"));
-    b_.gemm(GEMM_ABT, dc.rows_of(q0, Tq), v, dp, true, "dP");
-    Buf ds = b_.alloc("ds", Tq, T, FMT_INT16, frac("ds"));
-    softmax_bwd(p, dp, ds, q0);
-    b_.release(dp);
-    Buf dq = b_.dest(spill("dq"), Idx(q0), Tq, col, hd);
-    b_.gemm(GEMM_AB, ds, k, dq, true, "dQ", sqrt_mul_, sqrt_exp_);
-    b_.store(dq, spill("dq"), Idx(q0), col);
-    b_.release(dq);
-    if (whole) {
-      p_keep = p;
-      ds_keep = ds;
-      continue;
+  chunks(s_.heads, true, [&](Idx pass) {
+    Idx col = pass * hd;
+    Buf q = b_.load(spill("q"), Idx(0), T, col, hd);
+    Buf k = b_.load(spill("k"), Idx(0), T, col, hd);
+    Buf v = b_.load(spill("v"), Idx(0), T, col, hd);
+    Buf dc = b_.load(spill("dc"), Idx(0), T, col, hd);
+    Buf p_keep, ds_keep;
+    for (unsigned q0 = 0; q0 < T; q0 += Tq) {
+      Buf s = b_.alloc("s", Tq, T, FMT_INT16, frac("s"));
+      b_.gemm(GEMM_ABT, q.rows_of(q0, Tq), k, s, true, "scores", sqrt_mul_, sqrt_exp_);
+      Buf p = b_.alloc("p", Tq, T, FMT_INT16, frac("p"));
+      softmax(s, p, q0, true);
+      b_.release(s);
+      Buf dp = b_.alloc("dp", Tq, T, FMT_INT16, frac("dp"));
+      b_.gemm(GEMM_ABT, dc.rows_of(q0, Tq), v, dp, true, "dP");
+      Buf ds = b_.alloc("ds", Tq, T, FMT_INT16, frac("ds"));
+      softmax_bwd(p, dp, ds, q0);
+      b_.release(dp);
+      Buf dq = b_.dest(spill("dq"), Idx(q0), Tq, col, hd);
+      b_.gemm(GEMM_AB, ds, k, dq, true, "dQ", sqrt_mul_, sqrt_exp_);
+      b_.store(dq, spill("dq"), Idx(q0), col);
+      b_.release(dq);
+      if (whole) {
+        p_keep = p;
+        ds_keep = ds;
+        continue;
+      }
+      b_.store(p, spill("p"), Idx(q0), Idx(0));
+      b_.store(ds, spill("ds"), Idx(q0), Idx(0));
+      b_.release(p);
+      b_.release(ds);
     }
-    b_.store(p, spill("p"), Idx(q0), Idx(0));
-    b_.store(ds, spill("ds"), Idx(q0), Idx(0));
-    b_.release(p);
-    b_.release(ds);
-  }
 
-  chunks(T / Tk, true, [&](Idx key) {
-    Idx k0 = key * Tk;
-    Buf p = whole ? p_keep : b_.load(spill("p"), Idx(0), T, k0, Tk);
-    Buf ds = whole ? ds_keep : b_.load(spill("ds"), Idx(0), T, k0, Tk);
-    Buf dv = b_.dest(spill("dv"), k0, Tk, col, hd);
-    b_.gemm(GEMM_ATB, p, dc, dv, true, "dV");
-    Buf dk = b_.dest(spill("dk"), k0, Tk, col, hd);
-    b_.gemm(GEMM_ATB, ds, q, dk, true, "dK", sqrt_mul_, sqrt_exp_);
-    b_.store(dv, spill("dv"), k0, col);
-    b_.store(dk, spill("dk"), k0, col);
-    for (Buf* buf : {&p, &ds, &dv, &dk}) b_.release(*buf);
+    chunks(T / Tk, true, [&](Idx key) {
+      Idx k0 = key * Tk;
+      Buf p = whole ? p_keep : b_.load(spill("p"), Idx(0), T, k0, Tk);
+      Buf ds = whole ? ds_keep : b_.load(spill("ds"), Idx(0), T, k0, Tk);
+      Buf dv = b_.dest(spill("dv"), k0, Tk, col, hd);
+      b_.gemm(GEMM_ATB, p, dc, dv, true, "dV");
+      Buf dk = b_.dest(spill("dk"), k0, Tk, col, hd);
+      b_.gemm(GEMM_ATB, ds, q, dk, true, "dK", sqrt_mul_, sqrt_exp_);
+      b_.store(dv, spill("dv"), k0, col);
+      b_.store(dk, spill("dk"), k0, col);
+      for (Buf* buf : {&p, &ds, &dv, &dk}) b_.release(*buf);
+    });
+    for (Buf* buf : {&q, &k, &v, &dc}) b_.release(*buf);
   });
-  for (Buf* buf : {&q, &k, &v, &dc}) b_.release(*buf);
-  b_.end_loop();
 }
 
 void Layer::backward_qkv() {
   const unsigned T = s_.t, D = s_.d, R = s_.rank, Tc = plan_.row_chunk;
-  Idx r = b_.begin_loop(T / Tc) * Tc;
-  Buf dn1, spare = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
-  bool first = true;
-  for (const char* name : {"q", "k", "v"}) {
-    const std::string n = name;
-    Buf dx = b_.load(spill("d" + n), r, Tc, Idx(0), D);
-    Buf up = wc(n + "_b", Idx(0), D);
-    Buf dvx = b_.dest(spill("dv" + n), r, Tc, Idx(0), R);
-    b_.gemm(GEMM_AB, dx, up, dvx, true, "d" + n + " x " + n + "_b");
-    b_.release(up);
-    Buf part = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
-    project_back(dx, "w" + n, dvx, n + "_a", part, "dn1 " + n);
-    sum_into(dn1, spare, part, first, true, "dn1 sum");
-    first = false;
-    b_.store(dvx, spill("dv" + n), r, Idx(0));
-    b_.release(dvx);
-    b_.release(dx);
-  }
-  b_.release(spare);
-  Buf dn1s = b_.dest(spill("dn1"), r, Tc, Idx(0), D);
-  convert(dn1, dn1s, true, "dn1");
-  b_.store(dn1s, spill("dn1"), r, Idx(0));
-  b_.release(dn1);
-  b_.release(dn1s);
-  b_.end_loop();
+  chunks(T / Tc, true, [&](Idx pass) {
+    Idx r = pass * Tc;
+    Buf dn1, spare = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
+    bool first = true;
+    for (const char* name : {"q", "k", "v"}) {
+      const std::string n = name;
+      Buf dx = b_.load(spill("d" + n), r, Tc, Idx(0), D);
+      Buf up = wc(n + "_b", Idx(0), D);
+      Buf dvx = b_.dest(spill("dv" + n), r, Tc, Idx(0), R);
+      b_.gemm(GEMM_AB, dx, up, dvx, true, "d" + n + " x " + n + "_b");
+      b_.release(up);
+      Buf part = b_.alloc("acc", Tc, D, FMT_INT32, frac("acc"));
+      project_back(dx, "w" + n, dvx, n + "_a", part, "dn1 " + n);
+      sum_into(dn1, spare, part, first, true, "dn1 sum");
+      first = false;
+      b_.store(dvx, spill("dv" + n), r, Idx(0));
+      b_.release(dvx);
+      b_.release(dx);
+    }
+    b_.release(spare);
+    Buf dn1s = b_.dest(spill("dn1"), r, Tc, Idx(0), D);
+    convert(dn1, dn1s, true, "dn1");
+    b_.store(dn1s, spill("dn1"), r, Idx(0));
+    b_.release(dn1);
+    b_.release(dn1s);
+  });
 }
 
 // WEIGHT GRADIENTS
@@ -1111,6 +1128,7 @@ StepImage Layer::image() const {
   for (const Param& p : params_) im.params.push_back(p.slot);
   im.data_lines = b_.heap_peak() - plan_.win_base - prog_lines_;
   im.live_lines = b_.live_peak();
+  im.estimate = b_.estimate();
   return im;
 }
 
@@ -1136,6 +1154,8 @@ Plan default_plan(const Build& build, const Shape& s, unsigned micro_batches) {
     p.opt_chunk = 16384;
     p.copy_rows = s.t + 1;
     p.resident = true;
+    p.unroll = true;
+    p.resident_frozen = {"wq", "wk", "wv", "wo"};
   } else {
     p.win_base = 0;
     p.win_limit = lines - lines / 8;

@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "snr_model.h"
+#include "step_builder.h"
 #include "step_case.h"
 
 namespace step {
@@ -29,6 +30,8 @@ struct Plan {
   unsigned opt_chunk = 0;     // elements per optimizer op
   unsigned copy_rows = 0;     // rows per sequence copy
   bool resident = false;      // working copies and accumulators kept in the scratchpad
+  bool unroll = false;        // every loop written out, so the ops can be reordered
+  std::vector<std::string> resident_frozen;  // frozen weights loaded once a step
 };
 
 Plan default_plan(const snr::Build& build, const Shape& shape, unsigned micro_batches);
@@ -91,6 +94,7 @@ struct StepImage {
   unsigned dynamic_ops = 0;          // ops one step executes
   uint32_t data_lines = 0;           // highest data line used, past the program
   uint32_t live_lines = 0;           // most data lines allocated at once
+  Estimate estimate;                 // cost-model cycles of one step
 };
 
 // Builds the step for one build. Throws if the layout does not fit.

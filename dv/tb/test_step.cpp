@@ -1,8 +1,11 @@
+#include <algorithm>
+#include <array>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <fstream>
+#include <functional>
 
 #include "step_case.h"
 #include "step_program.h"
@@ -332,32 +335,139 @@ std::string StepBench::log_line(unsigned index, uint64_t slot) {
   return line;
 }
 
-// Busy cycles of DMA, GEMM, vector unit and optimizer, then MAC-active cycles.
-using UnitStats = std::array<uint64_t, 5>;
+// STEP PROFILE
+// The statistics counters are sampled every few hundred cycles while a step
+// runs. A sample gives only the busy cycles of each unit in its interval, so
+// the time one unit overlaps the others is known only within bounds: at
+// least what the two busiest cannot fit side by side, at most what the
+// others could cover.
+class StepProfile {
+ public:
+  static constexpr unsigned kUnits = 4;  // DMA, GEMM, vector, optimizer
+  static constexpr uint64_t kInterval = 32;
 
-UnitStats unit_stats(Harness& h) {
-  UnitStats stats{};
-  for (unsigned i = 0; i < stats.size(); ++i) stats[i] = h.stat(SNR_STAT_DMA_BUSY + i);
-  return stats;
-}
-
-std::string unit_load(const UnitStats& before, const UnitStats& after, uint64_t cycles) {
-  const char* names[] = {"DMA", "GEMM", "vector", "optimizer", "MAC active"};
-  std::string text = "busy";
-  for (unsigned i = 0; i < before.size(); ++i) {
-    char part[40];
-    std::snprintf(part, sizeof part, "%s %s %.1f%%", i ? "," : "", names[i], 100.0 * (after[i] - before[i]) / cycles);
-    text += part;
+  explicit StepProfile(Harness& harness) : h(harness) {
+    bytes_ = h.stat(SNR_STAT_DMA_BYTES);
+    last_ = sample_counters();
   }
-  return text;
-}
+
+  void sample() {
+    const Counters now = sample_counters();
+    const uint64_t window = uint32_t(now[0] - last_[0]);
+    std::array<uint64_t, kUnits> busy{};
+    for (unsigned u = 0; u < kUnits; ++u) busy[u] = std::min<uint64_t>(uint32_t(now[u + 1] - last_[u + 1]), window);
+    const uint64_t mac = uint32_t(now[5] - last_[5]);
+    cycles_ += window;
+    samples_++;
+    mac_ += mac;
+    uint64_t sum = 0, most = 0;
+    for (unsigned u = 0; u < kUnits; ++u) {
+      busy_[u] += busy[u];
+      sum += busy[u];
+      most = std::max(most, busy[u]);
+    }
+    for (unsigned u = 0; u < kUnits; ++u) {
+      uint64_t others_sum = 0, others_most = 0;
+      for (unsigned v = 0; v < kUnits; ++v) {
+        if (v == u) continue;
+        others_sum += busy[v];
+        others_most = std::max(others_most, busy[v]);
+      }
+      overlap_lo_[u] += busy[u] + others_most > window ? busy[u] + others_most - window : 0;
+      overlap_hi_[u] += std::min({busy[u], others_sum, window});
+    }
+    idle_lo_ += window > sum ? window - sum : 0;
+    idle_hi_ += window - most;
+    last_ = now;
+  }
+
+  void advance(uint64_t cycles) {
+    while (cycles > 0) {
+      const uint64_t n = std::min(cycles, kInterval);
+      h.env.step(n);
+      cycles -= n;
+      sample();
+    }
+  }
+
+  // Env::wait_until with sampling, the condition checked once an interval.
+  void until(const std::function<bool()>& done, uint64_t max_cycles, const std::string& what) {
+    const uint64_t start = h.env.cycle();
+    while (!done()) {
+      if (h.env.cycle() - start >= max_cycles) h.fatal("timed out after " + std::to_string(max_cycles) + " cycles waiting for " + what);
+      advance(kInterval);
+    }
+  }
+
+  // Harness::wait_jobs with sampling.
+  void wait_jobs(uint64_t max_cycles) {
+    const uint64_t start = h.env.cycle();
+    while (true) {
+      const uint32_t state = h.reg_read(SNR_REG_STATE);
+      if ((state & (SNR_STATE_TRAIN_ACTIVE | SNR_STATE_INFER_ACTIVE)) == 0 &&
+          h.head(SNR_CLASS_TRAIN) == h.tail(SNR_CLASS_TRAIN) && h.head(SNR_CLASS_INFER) == h.tail(SNR_CLASS_INFER))
+        break;
+      if (h.env.cycle() - start > max_cycles) h.fatal("jobs still running after " + std::to_string(max_cycles) + " cycles");
+      advance(kInterval);
+    }
+    sample();
+    bytes_ = h.stat(SNR_STAT_DMA_BYTES) - bytes_;
+  }
+
+  uint64_t cycles() const { return cycles_; }
+  uint64_t busy(unsigned unit) const { return busy_[unit]; }
+  uint64_t mac() const { return mac_; }
+  uint64_t dma_bytes() const { return bytes_; }
+
+  std::string report() const {
+    static const char* const names[kUnits] = {"DMA", "GEMM", "vector", "optimizer"};
+    auto pct = [&](uint64_t part, uint64_t whole) { return whole ? 100.0 * double(part) / double(whole) : 0.0; };
+    char text[160];
+    std::string out;
+    std::snprintf(text, sizeof text, "%llu cycles, busy", static_cast<unsigned long long>(cycles_));
+    out += text;
+    for (unsigned u = 0; u < kUnits; ++u) {
+      std::snprintf(text, sizeof text, "%s %s %.1f%%", u ? "," : "", names[u], pct(busy_[u], cycles_));
+      out += text;
+    }
+    std::snprintf(text, sizeof text, ", MAC active %.1f%%\n", pct(mac_, cycles_));
+    out += text;
+    std::snprintf(text, sizeof text, "          DMA moved %llu bytes, %.2f bytes per DMA busy cycle\n",
+                  static_cast<unsigned long long>(bytes_), busy_[0] ? double(bytes_) / double(busy_[0]) : 0.0);
+    out += text;
+    out += "          busy time overlapping another unit:";
+    for (unsigned u = 0; u < kUnits; ++u) {
+      std::snprintf(text, sizeof text, "%s %s %.0f-%.0f%%", u ? "," : "", names[u], pct(overlap_lo_[u], busy_[u]),
+                    pct(overlap_hi_[u], busy_[u]));
+      out += text;
+    }
+    std::snprintf(text, sizeof text, "; no unit busy %.1f-%.1f%% of the step; %llu samples", pct(idle_lo_, cycles_), pct(idle_hi_, cycles_), (unsigned long long)samples_);
+    out += text;
+    return out;
+  }
+
+ private:
+  using Counters = std::array<uint32_t, 6>;  // cycles, four units, MAC active
+
+  Counters sample_counters() {
+    Counters c{};
+    for (unsigned i = 0; i < c.size(); ++i) c[i] = h.reg_read(SNR_REG_STAT_LO(SNR_STAT_CYCLES + i));
+    return c;
+  }
+
+  Harness& h;
+  Counters last_{};
+  uint64_t cycles_ = 0, samples_ = 0, mac_ = 0, bytes_ = 0, idle_lo_ = 0, idle_hi_ = 0;
+  std::array<uint64_t, kUnits> busy_{}, overlap_lo_{}, overlap_hi_{};
+};
 
 // Waits until the harness sees a write burst into a shadow master region,
 // so the optimizer write-back of the step has begun.
-void wait_shadow_write(Harness& h, const step::StepImage& im, uint64_t committed, uint64_t max_cycles) {
+void wait_shadow_write(Harness& h, StepProfile& profile, const step::StepImage& im, uint64_t committed,
+                       uint64_t max_cycles) {
   size_t seen = h.env.mem.aw_log().size();
   bool found = false;
-  h.env.wait_until(
+  profile.until(
       [&] {
         const auto& writes = h.env.mem.aw_log();
         for (; seen < writes.size() && !found; ++seen) {
@@ -383,17 +493,16 @@ SNR_TEST(step_mini, kGroupSmall | kGroupLarge, 6000000) {
   bench.setup();
   const auto start = std::chrono::steady_clock::now();
   const uint64_t first_cycle = h.env.cycle();
-  const UnitStats stats_before = unit_stats(h);
+  StepProfile profile(h);
   const uint64_t slot = bench.post_step(0);
 
-  h.env.wait_until([&] { return h.stat(SNR_STAT_GEMM_BUSY) > 0; }, 1000000, "the first training GEMM");
+  profile.until([&] { return h.stat(SNR_STAT_GEMM_BUSY) > 0; }, 1000000, "the first training GEMM");
   std::vector<InferJob> step_jobs;
   step_jobs.push_back(bench.run_infer(0, 400000));
-  wait_shadow_write(h, bench.im, 0, 4000000);
+  wait_shadow_write(h, profile, bench.im, 0, 4000000);
   step_jobs.push_back(bench.run_infer(2, 400000));
-  h.wait_jobs(5000000);
+  profile.wait_jobs(5000000);
   const uint64_t cycles = h.env.cycle() - first_cycle;
-  const UnitStats stats_after = unit_stats(h);
 
   bench.run_model(step_jobs);
   bench.check_step(0, slot, step_jobs);
@@ -404,7 +513,7 @@ SNR_TEST(step_mini, kGroupSmall | kGroupLarge, 6000000) {
   const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
   std::printf("  step_mini: %u ops, step and two inference jobs in %llu cycles, %.0f cycles/s\n",
               bench.im.dynamic_ops, static_cast<unsigned long long>(cycles), cycles / seconds);
-  std::printf("  units %s\n", unit_load(stats_before, stats_after, cycles).c_str());
+  std::printf("  profile: %s\n", profile.report().c_str());
   for (size_t i = 0; i < step_jobs.size(); ++i) {
     std::printf("  inference job %zu: first load burst %llu cycles after its doorbell\n", i,
                 static_cast<unsigned long long>(step_jobs[i].first_data_read));
@@ -430,21 +539,20 @@ SNR_TEST(step_train20, 0, 200000000) {
     const auto start = std::chrono::steady_clock::now();
     const uint64_t first_cycle = h.env.cycle();
     h.env.mem.clear_logs();
-    const UnitStats stats_before = unit_stats(h);
+    StepProfile profile(h);
     const uint64_t slot = bench.post_step(s);
 
     // The first step places its job in the first GEMM; later steps at a
     // random point between 5% and 90% of the first step.
     if (s == 0) {
-      h.env.wait_until([&] { return h.stat(SNR_STAT_GEMM_BUSY) > 0; }, 2000000, "the first training GEMM");
+      profile.until([&] { return h.stat(SNR_STAT_GEMM_BUSY) > 0; }, 2000000, "the first training GEMM");
     } else {
       const uint64_t at = step0_cycles * (5 + h.rng() % 86) / 100;
-      h.env.step(at > 0 ? at : 1);
+      profile.advance(at > 0 ? at : 1);
     }
     std::vector<InferJob> step_jobs{bench.run_infer(s % 4, 2000000)};
-    h.wait_jobs(25000000);
+    profile.wait_jobs(25000000);
     const uint64_t cycles = h.env.cycle() - first_cycle;
-    const UnitStats stats_after = unit_stats(h);
     if (s == 0) step0_cycles = cycles;
 
     bench.run_model(step_jobs);
@@ -458,7 +566,7 @@ SNR_TEST(step_train20, 0, 200000000) {
                 s, h.failures() == failures_before ? "matches" : "DIFFERS", loss, static_cast<unsigned long long>(cycles),
                 cycles / seconds, static_cast<unsigned long long>(step_jobs[0].doorbell_cycle - first_cycle),
                 static_cast<unsigned long long>(step_jobs[0].first_data_read));
-    std::printf("          %s\n", unit_load(stats_before, stats_after, cycles).c_str());
+    std::printf("          %s\n", profile.report().c_str());
     for (unsigned i = failures_before; i < h.failures() && i < failures_before + 8; ++i)
       std::printf("          %s\n", h.failure_list()[i].c_str());
     std::printf("log %s\n", bench.log_line(s, slot).c_str());
