@@ -53,7 +53,7 @@ One step is one descriptor. The program is preloaded from memory to the
 first lines of the training window and ends in ``COMMIT``.
 
 1. Load the four function tables and, in the large build, every working
-   copy.
+   copy and the frozen Wq, Wk, Wv and Wo.
 2. For each micro-batch, copy its sequence into the spill rows, then run
    the passes below. Micro-batch 0 is written out with ``FIRST`` on its
    accumulate ops, and the remaining micro-batches reuse a second copy
@@ -91,6 +91,10 @@ from the saved ``xhat``. ``P`` is computed again in the backward pass, so
 no T x T matrix survives a head. The ones operand of the column sums is a
 single line read with a pitch of 0.
 
+In the large build every loop is written out and the op order is then
+chosen by a list scheduler (see Op order below). The small build keeps its
+loops, because the written-out program would not fit its window.
+
 Loops step argument registers, which only offset memory addresses, so
 every view that changes inside a loop must live in memory. A register is
 stepped by each loop that indexes it and wound back after that loop by a
@@ -110,9 +114,42 @@ the bit of every unit that ran an earlier op touching the same lines or
 bytes (read after write, write after read, write after write), unless that
 op is already known to be complete because a later op waited on its unit.
 Memory conflicts put the DMA bit on a load that reads what an earlier
-store wrote. Same-unit pairs get the bit too, because the specification
-promises issue order on a unit but not that one op ends before the next
-one starts.
+store wrote. Same-unit pairs get the bit too. A unit never overlaps two of
+its own ops, so the bit is not needed for them, but it costs nothing
+because an op waits for its own unit anyway.
+
+Op order
+~~~~~~~~
+
+The sequencer issues in program order, one op per unit, and a wait bit
+waits for every op already sent to that unit. A load placed ahead of a
+GEMM therefore makes that GEMM wait for it, and a store that waits for a
+vector op holds back every later op. The builder orders the ops of a
+written-out program so the units overlap:
+
+* Each op has as predecessors every earlier op that touches the same
+  scratchpad lines or memory bytes, and on the vector unit and the
+  optimizer the previous op of that unit. Table loads, the loss register
+  and the norm register are state that footprints do not show, so those
+  two units keep their order. DMA and GEMM ops may pass each other.
+* The next op is the one that could issue first on a model of the
+  sequencer, among the ops whose predecessors are placed and that lie
+  within 48 ops of the oldest unplaced one. Ties keep program order.
+* The model charges a DMA op one 16-byte beat a cycle plus 80 cycles (120
+  for a store), a GEMM ``ARRAY`` cycles per K-step and output tile plus its
+  fill, a vector op one pass over the row per read, ``VECTOR_LANES``
+  elements a cycle, and the optimizer a line group a cycle for each tensor
+  it reads.
+
+Every conflicting pair keeps its order, so the reordered program computes
+exactly what the written one does, and the wait masks are then set from
+the new order as above. The next load can then run under the current GEMM,
+because it is placed after that GEMM has issued. The buffers are handed out
+before the reordering, so how far a load can move ahead is set by when its
+lines were last read, which is why the next-fit allocation matters.
+
+``step_main plan`` prints the cost-model figures of a build's program and
+the DMA bytes of each op note.
 
 Memory and tensor table
 -----------------------
@@ -149,9 +186,13 @@ weight-gradient rows  all                      64
 optimizer chunk       16,384 elements          1,024 elements
 working copies        resident (288 KiB)       loaded per use
 accumulators          resident (292 KiB)       in memory, entry 4
-program               700 op lines             978 op lines
-ops per step          1,230                    12,616
-peak live data        15,179 lines (949 KiB)   1,595 lines (100 KiB)
+frozen weights        Wq to Wo resident        loaded per use
+                      (256 KiB), W1 and W2
+                      loaded per use
+loops                 written out, reordered   kept
+program               1,158 op lines           978 op lines
+ops per step          1,158                    12,616
+peak live data        19,275 lines (1.2 MiB)   1,595 lines (100 KiB)
 ====================  =======================  ======================
 
 Buffers are handed out next-fit, so a released buffer is not reused at once
@@ -284,6 +325,9 @@ grad        worst normalized error, small    2^-8.97 (``q_b``), target 2^-7
 grad        best normalized error            2^-11.5 (LN2 gamma)
 grad        loss against NumPy               2.3e-4 relative
 run         interleaved runs, both cases     bit-identical, 2 seeds each
+run         interleaved runs, reference      bit-identical, 2 seeds (large-build
+            case on the large build          program, ``step_main run --build
+                                             large``, run by hand)
 train20     loss, steps 0-1 to 18-19         58,493 to 34,186 (-41.6%)
 train20     steps committed                  20 of 20
 ==========  ===============================  =================================
@@ -350,27 +394,117 @@ bit:
 ``train.log`` and compares it line for line with the log of the model's own
 twenty steps. ``TRAIN_STEPS`` sets a shorter run.
 
+Step profile
+~~~~~~~~~~~~
+
+While a step runs, both tests read the cycle, busy and MAC-active
+statistics counters every 32 cycles plus the time of the reads (about 60
+cycles a sample) and print for each step:
+
+* cycles, the busy share of each unit and the MAC-active share
+* the DMA bytes counter against the DMA busy cycles, where 16 bytes a cycle
+  is the bus rate
+* how much of each unit's busy time overlaps another unit, and how much of
+  the step no unit is busy
+
+A sample gives only the busy cycles of each unit within its interval, so
+the overlaps are ranges. The lower end is what the busiest other unit
+cannot fit beside the unit within the interval, the upper end what all the
+other units together could cover. The inference job's own run is one long
+interval, so it widens the ranges a little.
+
 ==============  ========================================  ==========================================
 test            figure                                    result
 ==============  ========================================  ==========================================
-step_mini       comparison with the model                 bit-identical, seeds 1 to 4
+step_mini       comparison with the model                 bit-identical, seeds 1 to 4 (small build),
+                                                          seed 1 (large build)
 step_mini       ops and cycles, small build               1,524 ops, 452,000 cycles
 step_mini       unit busy, small build                    DMA 44%, GEMM 45%, vector 22%,
                                                           optimizer 4%
 step_mini       MAC-active cycles, small build            38% of the step
-step_mini       run time, small build                     11 to 25 s
-step_mini       large build                               634 ops, 195,000 cycles, bit-identical
-step_train20    steps bit-identical to the model          20 of 20, every step committed
-step_train20    loss, steps 0-1 to 18-19                  58,493 to 34,186 (-41.6%), as on the model
-step_train20    cycles per step                           2.46 M (49.3 M for twenty steps)
-step_train20    unit busy, large build                    DMA 56%, GEMM 29%, vector 23%,
-                                                          optimizer 3%
-step_train20    MAC-active cycles, large build            23% of the step
-step_train20    run time                                  88 minutes at 9,300 cycles/s
+step_mini       run time, small build                     9 to 25 s
+step_mini       large build                               610 ops, 142,000 cycles, bit-identical
+step_train20    steps bit-identical to the model          see Twenty steps below
+step_train20    cycles per step                           1.63 M
+step_train20    unit busy, large build                    DMA 76%, GEMM 43%, vector 35%,
+                                                          optimizer 4%
+step_train20    MAC-active cycles, large build            35% of the step
+step_train20    DMA bytes per step                        15.2 MB, 12.3 bytes per DMA busy cycle
 both            first load of an inference job            81 to 412 cycles after its doorbell
 ==============  ========================================  ==========================================
 
-The large build spends 2.46 M cycles on a step. The busy figures of the four
-units add up to little more than the step, so the units mostly run one after
-another, and DMA is busy for more than half of it. The array multiplies in
-80% of the GEMM unit's busy cycles.
+The step figures are those of step 0 of ``make train20``. The mini step on
+the large build took 195,509 cycles before the reordering.
+
+Step time on the large build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table compares step 0 of ``make train20`` with the program as it was
+before the reordering (all loops kept, only the working copies and
+accumulators resident) and with the program above. Both ran on the same
+RTL, with the step profile of the test.
+
+=====================================  ====================  ====================
+figure                                 loops, no reordering  written out, reordered
+=====================================  ====================  ====================
+cycles per step                        2,464,885             1,629,727
+DMA busy                               55.9%                 75.8%
+GEMM busy                              28.3%                 43.1%
+vector busy                            22.6%                 34.7%
+optimizer busy                         2.9%                  4.4%
+MAC active                             22.9%                 34.6%
+DMA bytes                              17.06 MB              15.23 MB
+bytes per DMA busy cycle               12.38                 12.33
+DMA busy time beside another unit      16-17%                63-64%
+GEMM busy time beside another unit     15-16%                79-80%
+no unit busy                           1.1-1.5%              0.8-1.4%
+cost model (``step_main plan``)        2.03 M cycles         1.30 M cycles
+=====================================  ====================  ====================
+
+Before the reordering the DMA was busy for 1.38 M cycles and overlapped
+other units for only a sixth of them. The step was therefore set by the
+schedule as much as by the DMA: the four busy shares add up to 110% of the
+step. After it, the DMA overlaps the other units for most of its busy time,
+and the step is set by the DMA alone. Its 15.2 MB at 12.3 bytes per busy
+cycle take 1.24 M cycles, against the 0.70 M cycles in which the GEMM unit
+is busy (0.56 M of them MAC-active).
+
+The DMA moves 12.3 bytes per busy cycle, about 77% of the 16-byte bus rate,
+in both programs, and 10.7 in the mini step. The memory of the testbench
+answers with random latency and backpressure, and a DMA op ends only when
+its last response has arrived, so each op pays the memory latency once. We
+did not measure how the loss splits between the two.
+
+What is left is bytes. By ``step_main plan`` the 15.1 MB of a step are:
+
+===============================================  ==========  =====
+traffic                                          MB          share
+===============================================  ==========  =====
+activations spilled to memory and read back      9.0         60%
+W1 and W2, once per row chunk and pass           4.2         28%
+masters, momenta, working copies                 1.5         10%
+Wq to Wo once, tables, input                     0.4         2%
+===============================================  ==========  =====
+
+The working copies, the accumulators, Wq to Wo, the written-out program
+(72 KiB) and the buffers of one row chunk fill the 1.5 MiB window. Keeping
+W1 and W2 too, or taking the FFN columns outside the row chunks so each
+weight chunk is read once a pass, does not fit. The cost model also shows
+that trading the resident accumulators for W1 and W2 moves fewer bytes but
+takes longer, because the smaller free space lets a load run less far
+ahead.
+
+Twenty steps
+~~~~~~~~~~~~
+
+The reordering keeps every conflicting pair of ops in order, so it changes
+no result. ``step_main train`` (the model half of ``make train20``) gives
+the same ``train.log`` for the written-out, reordered program as for the
+program before it, line for line over all twenty steps: the loss goes from
+58,493 to 34,186 (-41.6%) over steps 0-1 to 18-19, as before.
+
+On the RTL, ``make train20`` with the program above was started but did
+not finish here. Its first step ran and matched the model bit for bit. The
+twenty steps of the program before it matched in full. The full run of the
+reordered program takes about 33 M cycles, several hours at the 1,200 to
+1,800 cycles per second that the simulation reached on a loaded machine.

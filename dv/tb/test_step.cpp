@@ -394,7 +394,8 @@ class StepProfile {
   void until(const std::function<bool()>& done, uint64_t max_cycles, const std::string& what) {
     const uint64_t start = h.env.cycle();
     while (!done()) {
-      if (h.env.cycle() - start >= max_cycles) h.fatal("timed out after " + std::to_string(max_cycles) + " cycles waiting for " + what);
+      if (h.env.cycle() - start >= max_cycles)
+        h.fatal("timed out after " + std::to_string(max_cycles) + " cycles waiting for " + what);
       advance(kInterval);
     }
   }
@@ -407,7 +408,8 @@ class StepProfile {
       if ((state & (SNR_STATE_TRAIN_ACTIVE | SNR_STATE_INFER_ACTIVE)) == 0 &&
           h.head(SNR_CLASS_TRAIN) == h.tail(SNR_CLASS_TRAIN) && h.head(SNR_CLASS_INFER) == h.tail(SNR_CLASS_INFER))
         break;
-      if (h.env.cycle() - start > max_cycles) h.fatal("jobs still running after " + std::to_string(max_cycles) + " cycles");
+      if (h.env.cycle() - start > max_cycles)
+        h.fatal("jobs still running after " + std::to_string(max_cycles) + " cycles");
       advance(kInterval);
     }
     sample();
@@ -441,7 +443,8 @@ class StepProfile {
                     pct(overlap_hi_[u], busy_[u]));
       out += text;
     }
-    std::snprintf(text, sizeof text, "; no unit busy %.1f-%.1f%% of the step; %llu samples", pct(idle_lo_, cycles_), pct(idle_hi_, cycles_), (unsigned long long)samples_);
+    std::snprintf(text, sizeof text, "; no unit busy %.1f-%.1f%% of the step; %llu samples", pct(idle_lo_, cycles_),
+                  pct(idle_hi_, cycles_), static_cast<unsigned long long>(samples_));
     out += text;
     return out;
   }
