@@ -381,11 +381,12 @@ class StepProfile {
     last_ = now;
   }
 
+  // The counter reads take cycles of their own, so the end is taken from
+  // the clock and not from the steps.
   void advance(uint64_t cycles) {
-    while (cycles > 0) {
-      const uint64_t n = std::min(cycles, kInterval);
-      h.env.step(n);
-      cycles -= n;
+    const uint64_t end = h.env.cycle() + cycles;
+    while (h.env.cycle() < end) {
+      h.env.step(std::min(end - h.env.cycle(), kInterval));
       sample();
     }
   }
