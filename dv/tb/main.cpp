@@ -10,7 +10,7 @@ namespace {
 
 void usage() {
   std::fprintf(stderr,
-               "usage: snr_tb --list small|large|perf\n"
+               "usage: snr_tb --list small|large|perf|known\n"
                "       snr_tb --test NAME [--seed N] [+verilator+...]\n");
 }
 
@@ -44,7 +44,10 @@ int main(int argc, char** argv) {
   }
 
   if (!list_group.empty()) {
-    const unsigned group = list_group == "large" ? tb::kGroupLarge : list_group == "perf" ? tb::kGroupPerf : tb::kGroupSmall;
+    const unsigned group = list_group == "large"   ? tb::kGroupLarge
+                           : list_group == "perf"  ? tb::kGroupPerf
+                           : list_group == "known" ? tb::kGroupKnown
+                                                   : tb::kGroupSmall;
     const unsigned large = tb::build_params().large();
     for (const auto& test : tb::registry()) {
       if (!(test.groups & group)) continue;

@@ -9,7 +9,8 @@
 
 namespace tb {
 
-enum TestGroup : unsigned { kGroupSmall = 1, kGroupLarge = 2, kGroupPerf = 4 };
+// kGroupKnown holds regression tests of open RTL faults: make soak runs them, CI does not.
+enum TestGroup : unsigned { kGroupSmall = 1, kGroupLarge = 2, kGroupPerf = 4, kGroupKnown = 8 };
 
 struct TestCase {
   std::string name;
