@@ -38,7 +38,7 @@ SLANG_LINT     := $(SLANG) -Wextra -Werror --quiet
 # module. slang reads the checkers either way.
 top_listed = $(shell grep -q 'snr_npu_top\.sv' rtl/snr_npu_$(1).f && echo yes)
 
-.PHONY: all lint elab test model synth pnr gate coverage formal mutants train20 perf grad clean
+.PHONY: all lint elab test model synth pnr gate coverage formal mutants train20 perf grad soak clean
 all: lint elab test
 
 # LINT
@@ -129,6 +129,36 @@ train20: | $(BUILD_DIR)
 	  > $(TRAIN_DIR)/diff.log || { echo "train20: the block's step log differs from the model's own run"; \
 	  head -n 20 $(TRAIN_DIR)/diff.log; exit 1; }
 	@echo "train20: $(TRAIN_STEPS) steps match the model bit for bit"
+
+# SOAK
+# The random top-level tests on the small build over seeds 1 to SEEDS each,
+# then every known-failure test whose name ends in _s<seed> at that seed.
+# Runs outside CI. A log per run goes to $(SOAK_DIR), the summary lists the
+# failing seeds and adds up the cover points, and any failure fails the run.
+SEEDS       ?= 20
+SOAK_JOBS   ?= 2
+SOAK_TESTS  ?= rand_programs rand_aborts rand_faults rand_scenario
+SOAK_DIR    := $(BUILD_DIR)/soak
+SOAK_BIN    := $(BUILD_DIR)/tb/small/obj/snr_tb
+SOAK_TIMEOUT ?= 900
+
+soak: | $(BUILD_DIR)
+	$(MAKE) -C dv/tb build BUILD=small BUILD_DIR=$(ROOT)/$(BUILD_DIR)/tb
+	@rm -rf $(SOAK_DIR) && mkdir -p $(SOAK_DIR)
+	@{ for t in $(SOAK_TESTS); do for s in $$(seq 1 $(SEEDS)); do echo "$$t $$s"; done; done; \
+	   for t in $$($(SOAK_BIN) --list known); do \
+	     case $$t in *_s[0-9]*) echo "$$t $${t##*_s}";; esac; done; } | \
+	  xargs -P $(SOAK_JOBS) -L 1 bash -c 'log=$(SOAK_DIR)/$$0.$$1.log; \
+	    if timeout $(SOAK_TIMEOUT) $(SOAK_BIN) --test $$0 --seed $$1 +verilator+rand+reset+2 +verilator+seed+$$1 \
+	      > $$log 2>&1; then echo "PASS $$0 $$1" > $$log.verdict; else echo "FAIL $$0 $$1" > $$log.verdict; fi'
+	@cat $(SOAK_DIR)/*.verdict | sort -k2,2 -k3,3n > $(SOAK_DIR)/verdicts.txt
+	@grep -h '^cover ' $(SOAK_DIR)/*.log | sed -e 's/^cover //' -e 's/: \([0-9]*\)$$/\t\1/' | \
+	  awk -F'\t' '{ n[$$1] += $$2 } END { for (b in n) printf "%8d  %s\n", n[b], b }' | sort -k2 > $(SOAK_DIR)/cover.txt
+	@cat $(SOAK_DIR)/cover.txt
+	@awk '{ runs[$$2]++; if ($$1 == "FAIL") { bad[$$2]++; seeds[$$2] = seeds[$$2] " " $$3 } } \
+	  END { for (t in runs) printf "soak: %-28s %4d runs, %3d failed%s\n", t, runs[t], bad[t], \
+	  bad[t] ? " (seeds" seeds[t] ")" : "" }' $(SOAK_DIR)/verdicts.txt | sort
+	@! grep -q '^FAIL' $(SOAK_DIR)/verdicts.txt
 
 # COVERAGE
 # Every testbench is built again with coverage in a folder of its own under

@@ -558,7 +558,7 @@ void RandProgramGen::opt() {
   const uint32_t bytes = count * 4;
   const unsigned lines = (bytes + 63) / 64;
   auto flat = [&](const std::vector<int>& exclude, unsigned versioned) {
-    int index = versioned ? -1 : find(1, 1, -1, false, bytes, exclude);
+    int index = versioned ? -1 : find(1, 1, SNR_FMT_INT32, false, bytes, exclude);
     if (index >= 0) return index;
     std::vector<LineSpan> avoid;
     for (int e : exclude) avoid.push_back(span_of(pool_[e]));
@@ -580,7 +580,7 @@ void RandProgramGen::opt() {
 
   if (!chance(50)) {
     o.fn = SNR_OPT_ACC;
-    const int acc = chance(40) ? -1 : find(1, 1, -1, false, bytes, {g});
+    const int acc = chance(40) ? -1 : find(1, 1, SNR_FMT_INT32, false, bytes, {g});
     uint32_t line;
     if (acc >= 0) {
       line = pool_[acc].ref.line;
@@ -620,7 +620,7 @@ void RandProgramGen::opt() {
   if (c_line == UINT32_MAX) return;
   o.r[3] = ref(w_line, 1, SNR_FMT_INT32, 16);
   o.r[4] = ref(m_line, 1, SNR_FMT_INT32, 16);
-  o.r[5] = ref(c_line, 1, SNR_FMT_INT16, static_cast<uint8_t>(pick(8, 16)));
+  o.r[5] = ref(c_line, 1, SNR_FMT_INT16, static_cast<uint8_t>(chance(10) ? pick(11, 16) : pick(2, 10)));
   fp.writes.push_back({w_line, w_line + lines});
   fp.writes.push_back({m_line, m_line + lines});
   fp.writes.push_back({c_line, c_line + work_lines});

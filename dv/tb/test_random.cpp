@@ -6,6 +6,7 @@
 
 #include "rand_program.h"
 #include "tests.h"
+#include "workload.h"
 
 namespace tb {
 
@@ -278,7 +279,10 @@ void Scenario::ended(unsigned cls, Tracked& job) {
                            std::to_string(job.job.index);
   h_.note("cycle " + std::to_string(h_.env.cycle()) + ": " + what + " ended, status " + hex32(block));
   const unsigned outcome = block & SNR_STATUS_OUTCOME_MASK;
-  hit(std::string(cls == SNR_CLASS_TRAIN ? "training" : "inference") + " outcome " + std::to_string(outcome));
+  static const char* const kOutcomes[] = {"none", "done", "committed", "discarded", "aborted", "error"};
+  hit(std::string(cls == SNR_CLASS_TRAIN ? "training" : "inference") + " " + kOutcomes[outcome < 6 ? outcome : 0]);
+  if (block & SNR_STATUS_STEP_INVALID) hit("training step invalid");
+  if (block & SNR_STATUS_LOSS_SAT) hit("training loss saturated");
   snr::JobRecord record;
 
   if (cls == SNR_CLASS_INFER) {
@@ -558,12 +562,14 @@ void Scenario::run() {
   for (unsigned entry = kRandEntryMaster; entry <= kRandEntryWork; ++entry) {
     for (unsigned version = 0; version < 2; ++version) {
       const unsigned fmt = entry == kRandEntryWork ? SNR_FMT_INT16 : SNR_FMT_INT32;
-      const int64_t span = entry == kRandEntryWork ? 32767 : (int64_t{1} << 24);
+      const int64_t span = entry == kRandEntryWork ? 32767 : (int64_t{1} << 20);
       h_.mem_load(rand_versioned_base(entry, version),
                   random_elems(h_.rng, kRandVersionedSize / fmt_bytes(fmt), fmt, -span, span));
     }
   }
-  h_.env.mem.on_address = [this](const BurstRecord& burst) {
+  const auto trace = h_.env.mem.on_address;
+  h_.env.mem.on_address = [this, trace](const BurstRecord& burst) {
+    if (trace) trace(burst);
     for (unsigned cls = 0; cls < 2; ++cls) {
       const uint64_t base = ring_base(cls);
       if (!burst.write && burst.addr >= base && burst.addr < base + (uint64_t{SNR_DESC_BYTES} << ring_log2_[cls]) &&
@@ -648,9 +654,9 @@ SNR_TEST(rand_programs_c, kGroupSmall, 40000000) { run_scenario(h, programs_opti
 
 // The same with bus errors, configuration writes, a two-slot inference
 // ring, a reset in mid-traffic and aborts. An abort of a preempted training
-// job trips the command processor's drain assertion (see the known-failure
-// tests), so rand_aborts leaves that phase out and rand_scenario, which
-// keeps it, runs in the known-failure group until the fault is fixed.
+// job can trip the command processor's drain assertion (seed 1 of
+// rand_scenario), so rand_aborts leaves that phase out and rand_scenario,
+// which keeps it, runs in the known-failure group until the fault is fixed.
 SNR_TEST(rand_scenario, kGroupKnown, 40000000) { run_scenario(h, faults_options(true), 0); }
 SNR_TEST(rand_aborts, kGroupSmall, 40000000) {
   ScenarioOptions options = faults_options(true);
@@ -660,20 +666,72 @@ SNR_TEST(rand_aborts, kGroupSmall, 40000000) {
 SNR_TEST(rand_faults, kGroupSmall, 40000000) { run_scenario(h, faults_options(false), 0); }
 SNR_TEST(rand_faults_b, kGroupSmall, 40000000) { run_scenario(h, faults_options(false), 0xB); }
 
-// KNOWN FAILURES
-// Seeds that found an RTL fault, kept as they were found. make soak runs
-// them with the seed in their name; CI does not fail on them.
-SNR_TEST(known_abort_preempted_s1, kGroupKnown, 40000000) {
-  ScenarioOptions options;
-  options.train_jobs = 5;
-  options.infer_jobs = 8;
-  options.aborts = true;
-  options.errors = true;
-  options.config_writes = true;
-  options.reset = true;
-  options.small_infer_ring = true;
-  options.infer_gap = 2500;
-  run_scenario(h, options, 0);
+}  // namespace tb
+
+namespace tb {
+
+namespace {
+
+// Abort written as soon as STATE shows training preempted, while the
+// training unit may still be finishing its work unit. With dma_training the
+// stopped unit is a slow training load rather than a long GEMM.
+void abort_while_stopping(Harness& h, bool dma_training) {
+  const Layout layout = common_setup(h);
+  StepOptions options;
+  options.long_gemm_k = dma_training ? 0 : 1024;
+  load_step_data(h, options);
+  const StepPlan plan = build_step(h, layout, options);
+  Program train;
+  if (dma_training) {
+    const uint64_t slow = kScratch0 + 0x60000;
+    h.mem_load(slow, random_bytes(h.rng, 0x8000));
+    h.env.mem.add_delay(slow, slow + 0x8000, 200, 0);
+    train.load(0, kEntryIn, 0x60000, 1024, 1024, 32, layout.train_data, 16);
+    train.store(SNR_WAIT_DMA, kEntryWork, 0, 1024, 1024, 32, layout.train_data, 16);
+    train.commit();
+  } else {
+    train = plan.program;
+  }
+
+  const uint64_t slow = kScratch0 + 0x70000;
+  h.mem_load(slow, random_bytes(h.rng, 0x4000));
+  h.env.mem.add_delay(slow, slow + 0x4000, 1500, 0);
+  Program infer;
+  infer.load(0, kEntryIn, 0x70000, 1024, 1024, 16, layout.infer_data, 16);
+  infer.store(SNR_WAIT_DMA, kEntryOut, 0x30000, 1024, 1024, 16, layout.infer_data, 16);
+  infer.end();
+
+  const uint64_t step = submit_program(h, SNR_CLASS_TRAIN, train, layout.train_prog, kTrainImage);
+  if (dma_training) {
+    h.env.wait_until([&] { return h.env.mem.reads_outstanding() >= 8; }, 200000, "the slow training load");
+  } else {
+    h.env.wait_until([&] { return h.stat(SNR_STAT_GEMM_BUSY) > 1500; }, 3000000, "the long GEMM");
+  }
+  const uint64_t job = submit_program(h, SNR_CLASS_INFER, infer, layout.infer_prog, kInferImage);
+  h.env.wait_until([&] { return (h.reg_read(SNR_REG_STATE) & SNR_STATE_TRAIN_PREEMPTED) != 0; }, 200000,
+                   "training preempted by the inference job");
+  h.note(std::to_string(h.env.mem.reads_outstanding()) + " read bursts open when the abort is written");
+  h.env.access(true, SNR_REG_ABORT, SNR_ABORT_REQUEST);
+  h.wait_jobs(2000000);
+
+  h.model.start_job(snr::CLS_TRAIN);
+  h.model.start_job(snr::CLS_INFER);
+  h.model.run_job(snr::CLS_INFER);
+  // Ops ahead of the long GEMM ran before the abort; none after it issues.
+  h.model.request_abort(snr::AbortTiming::kBeforeFlip, dma_training ? 0 : plan.long_gemm_op);
+  h.model.run_job(snr::CLS_TRAIN);
+  h.expect_status(step, SNR_OUTCOME_ABORTED, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "aborted training job");
+  h.expect_status(job, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "inference job");
+  h.expect_eq(h.reg_read(SNR_REG_TT_COMMITTED_LO), 0, "committed bits after the abort");
+  for (unsigned entry = kEntryMaster; entry <= kEntryWork; ++entry)
+    h.exclude(versioned_base(entry, 1), versioned_base(entry, 1) + kVersionedSize);
+  h.exclude(kScratch1, kScratch1 + 0x20000);
+  h.finish(false);
 }
+
+}  // namespace
+
+SNR_TEST(abort_stopping_gemm, kGroupSmall, 8000000) { abort_while_stopping(h, false); }
+SNR_TEST(abort_stopping_dma, kGroupSmall, 8000000) { abort_while_stopping(h, true); }
 
 }  // namespace tb
