@@ -731,6 +731,93 @@ void abort_while_stopping(Harness& h, bool dma_training) {
 
 }  // namespace
 
+// CFG_LR is written at one cycle offset from the training doorbell per run.
+// Every run restarts from reset with the bus models reseeded, so runs
+// differ only in when the write lands, and the offsets run from before the
+// descriptor fetch to past the job's start. Each job must take the old or
+// the new value, the runs that take it must all come before those that do
+// not, and each job's update must match the model run in that order. The
+// last offset taken is the cycle in which the job starts.
+SNR_TEST(config_at_start_sweep, kGroupSmall, 20000000) {
+  const uint64_t bus_seed = h.rng();
+  const unsigned count = 32;
+  const uint32_t lr_new = q16(0.25);
+  std::vector<uint8_t> data;
+  for (unsigned k = 0; k < 3; ++k) {
+    const auto part = random_elems(h.rng, count, SNR_FMT_INT32, -(1 << 20), 1 << 20);
+    data.insert(data.end(), part.begin(), part.end());
+  }
+  int64_t last_taken = -1, first_missed = -1;
+  bool ordered = true;
+  unsigned runs = 0;
+  for (int64_t offset = 0; offset < 160; ++offset) {
+    h.reset();
+    h.env.mem.reseed(bus_seed);
+    h.env.axil.reseed(bus_seed + 1);
+    const Layout layout = common_setup(h);
+    h.mem_load(kScratch0, data);
+    const uint32_t g = layout.train_data, w = g + 2, m = w + 2, w2 = m + 2, m2 = w2 + 2, c = m2 + 2;
+    Program p;
+    p.load(0, kEntryIn, 0x000, 128, 128, 1, g, 2);
+    p.load(0, kEntryIn, 0x080, 128, 128, 1, w, 2);
+    p.load(0, kEntryIn, 0x100, 128, 128, 1, m, 2);
+    OptArgs o;
+    o.fn = SNR_OPT_UPDATE;
+    o.count = count;
+    o.r[0] = ref(g, 1, SNR_FMT_INT32, 16);
+    o.r[1] = ref(w, 1, SNR_FMT_INT32, 16);
+    o.r[2] = ref(m, 1, SNR_FMT_INT32, 16);
+    o.r[3] = ref(w2, 1, SNR_FMT_INT32, 16);
+    o.r[4] = ref(m2, 1, SNR_FMT_INT32, 16);
+    o.r[5] = ref(c, 1, SNR_FMT_INT16, 8);
+    p.opt(SNR_WAIT_DMA, o);
+    p.store(SNR_WAIT_OPT, kEntryOut, 0x000, 128, 128, 1, w2, 2);
+    p.store(0, kEntryOut, 0x080, 128, 128, 1, m2, 2);
+    p.end();
+
+    h.env.axil.set_max_delay(0);
+    const uint64_t slot = submit_program(h, SNR_CLASS_TRAIN, p, layout.train_prog, kTrainImage);
+    const uint64_t doorbell = h.last_write_cycle();
+    while (h.env.cycle() < doorbell + static_cast<uint64_t>(offset)) h.env.step();
+    const AxilAccess write = h.env.access(true, SNR_REG_CFG_LR, lr_new);
+    h.env.axil.set_max_delay(3);
+    h.wait_jobs(200000);
+    const int64_t landed = static_cast<int64_t>(write.accept_cycle - doorbell);
+    const uint32_t act = h.reg_read(SNR_REG_ACT_LR);
+    const bool taken = act == lr_new;
+    h.expect(taken || act == q16(0.125), "ACT_LR " + hex32(act) + " is neither the old nor the new value");
+
+    // the model takes the write on the side the block chose
+    if (taken) {
+      h.model.reg_write(SNR_REG_CFG_LR, lr_new);
+      h.model.run_all();
+    } else {
+      h.model.start_job(snr::CLS_TRAIN);
+      h.model.reg_write(SNR_REG_CFG_LR, lr_new);
+      h.model.run_job(snr::CLS_TRAIN);
+    }
+    const std::string what = "write landing " + std::to_string(landed) + " cycles after the doorbell";
+    h.expect_status(slot, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, what);
+    h.compare_region({kScratch1, kScratch1 + 0x100, what + ": update results"});
+    h.expect_eq(act, h.model.reg_read(SNR_REG_ACT_LR).data, what + ": ACT_LR");
+    ++runs;
+    if (taken) {
+      if (first_missed >= 0) ordered = false;
+      last_taken = landed;
+    } else if (first_missed < 0) {
+      first_missed = landed;
+    }
+    if (first_missed >= 0 && landed > first_missed + 20) break;
+  }
+  h.note(std::to_string(runs) + " runs, last write taken at +" + std::to_string(last_taken) + ", first missed at +" +
+         std::to_string(first_missed));
+  std::printf("  config write taken up to +%lld cycles after the doorbell, missed from +%lld\n",
+              static_cast<long long>(last_taken), static_cast<long long>(first_missed));
+  h.expect(ordered, "a write was taken after an earlier one was missed");
+  h.expect(last_taken >= 0 && first_missed > last_taken, "the sweep holds both sides of the job start");
+  h.expect(first_missed == last_taken + 1, "no cycle between the last write taken and the first missed");
+}
+
 SNR_TEST(abort_stopping_gemm, kGroupSmall, 8000000) { abort_while_stopping(h, false); }
 SNR_TEST(abort_stopping_dma, kGroupSmall, 8000000) { abort_while_stopping(h, true); }
 
