@@ -554,7 +554,8 @@ void RandProgramGen::table_load(unsigned image) {
 
 void RandProgramGen::opt() {
   const unsigned counts[] = {1, 31, 32, 33, 64, 65};
-  const unsigned count = chance(50) ? counts[pick(0, 5)] : pick(1, 96);
+  unsigned count = chance(50) ? counts[pick(0, 5)] : pick(1, 96);
+  if (chance(20)) count = pick(200, 640);  // long enough to be preempted
   const uint32_t bytes = count * 4;
   const unsigned lines = (bytes + 63) / 64;
   auto flat = [&](const std::vector<int>& exclude, unsigned versioned) {

@@ -22,6 +22,7 @@ struct ScenarioOptions {
   bool config_writes = false;
   bool reset = false;
   bool small_infer_ring = false;
+  bool slow_shadows = false;  // shadow write responses held, so commits drain for a while
   unsigned infer_gap = 4000;  // mean cycles between inference doorbells
 };
 
@@ -69,6 +70,7 @@ class Scenario {
   void finish();
   void hit(const std::string& bin) { ++cover_[bin]; }
   uint32_t busy_units();
+  bool wait_for(unsigned target, uint64_t max_cycles);
   bool idle() const;
 
   Harness& h_;
@@ -405,7 +407,23 @@ uint32_t Scenario::busy_units() {
 
 const char* const kUnitNames[] = {"dma", "gemm", "vector", "optimizer"};
 
+// Polls until training shows the target state: a unit busy (0 to 3) or a
+// commit in progress (4). Returns false when it does not come in time.
+bool Scenario::wait_for(unsigned target, uint64_t max_cycles) {
+  const uint64_t end = h_.env.cycle() + max_cycles;
+  while (h_.env.cycle() < end) {
+    const uint32_t state = h_.reg_read(SNR_REG_STATE);
+    const bool running = (state & SNR_STATE_TRAIN_ACTIVE) && !(state & SNR_STATE_INFER_ACTIVE);
+    if (target == 4 && (state & SNR_STATE_COMMIT_BUSY)) return true;
+    if (target < 4 && running && (busy_units() >> target & 1)) return true;
+    if (!(state & SNR_STATE_TRAIN_ACTIVE) && open_[0].empty()) return false;
+  }
+  return false;
+}
+
 void Scenario::abort() {
+  // A third of the aborts aim at the commit drain and flip.
+  if (h_.rng() % 3 == 0) wait_for(4, 6000);
   const uint32_t state = h_.reg_read(SNR_REG_STATE);
   if ((state & SNR_STATE_TRAIN_PREEMPTED) && !options_.abort_preempted) return;
   std::string phase = !(state & SNR_STATE_TRAIN_ACTIVE) ? "no training job"
@@ -577,6 +595,11 @@ void Scenario::run() {
         fetch_log_[cls].push_back(burst.cycle);
     }
   };
+  if (options_.slow_shadows) {
+    const unsigned extra = 200 + static_cast<unsigned>(h_.rng() % 1300);
+    h_.env.mem.add_delay(kRandVersioned, rand_versioned_base(kRandEntryWork, 1) + kRandVersionedSize, 0, extra);
+    h_.note("shadow write responses held " + std::to_string(extra) + " cycles");
+  }
   setup();
   config_before_ = h_.model.shadow;
   next_infer_ = h_.env.cycle() + h_.rng() % options_.infer_gap;
@@ -593,6 +616,9 @@ void Scenario::run() {
 
     // inference doorbells at random times, so they land in every unit state
     if (posted_[1] < options_.infer_jobs && open_[1].size() < (1u << ring_log2_[1]) && h_.env.cycle() >= next_infer_) {
+      // Half of the doorbells wait for a chosen unit to be busy with
+      // training work, or for a commit, so every unit state gets preempted.
+      if (h_.rng() % 2 == 0) wait_for(static_cast<unsigned>(h_.rng() % 5), 4000);
       const uint32_t state = h_.reg_read(SNR_REG_STATE);
       if ((state & SNR_STATE_TRAIN_ACTIVE) && !(state & SNR_STATE_INFER_ACTIVE)) {
         if (state & SNR_STATE_COMMIT_BUSY) hit("doorbell during commit");
@@ -632,6 +658,7 @@ ScenarioOptions faults_options(bool aborts) {
   options.config_writes = true;
   options.reset = true;
   options.small_infer_ring = true;
+  options.slow_shadows = true;
   options.infer_gap = 2500;
   return options;
 }
