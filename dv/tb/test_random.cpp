@@ -360,6 +360,13 @@ void Scenario::ended(unsigned cls, Tracked& job) {
     sync_shadows();
   }
   h_.compare_region({job.job.out_lo, job.job.out_hi, what + " output"});
+  for (unsigned entry = kRandEntryMaster; entry <= kRandEntryWork; ++entry) {
+    for (unsigned version = 0; version < 2; ++version) {
+      const uint64_t base = rand_versioned_base(entry, version);
+      h_.compare_region({base, base + kRandVersionedSize,
+                         what + ": entry " + std::to_string(entry) + " region " + std::to_string(version)});
+    }
+  }
 }
 
 void Scenario::process() {
