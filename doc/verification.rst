@@ -373,6 +373,186 @@ broken on purpose, error ranges, writes landing at B, reset dropping
 traffic, the register driver against a register file, op and descriptor
 byte layouts, and the interpolation error of every table image.
 
+Random programs
+---------------
+
+The directed tests build one scenario each. The random tests
+(``dv/tb/rand_program.*``, ``dv/tb/test_random.cpp``) run generated programs
+of both classes at once, so that units run concurrently, requests meet in
+the scratchpad and inference preempts training wherever it happens to be.
+
+Generator
+~~~~~~~~~
+
+A job's program starts by loading the six table images (the four standard
+ones, and an exp and a GELU variant whose knot values are offset by 97) and
+loading the four standard tables. The body then draws from these ops:
+
+* DMA loads of fresh random data through the scratch entry, from an
+  absolute address and through the entry plus an argument register, with
+  row pitches that leave gaps and footprints that cross 4 KB boundaries,
+* DMA loads of a versioned entry (the committed region for training, the
+  pinned one for inference), and loads back of what an earlier store of the
+  same job wrote,
+* DMA stores of whole or partial tensors to the job's output slice, and in
+  training stores to the shadow of every versioned entry,
+* GEMM in all three modes with INT8 (shift 0 to 8) and INT16 operands and
+  every output format, with M, N and K drawn around 1, ARRAY - 1, ARRAY,
+  ARRAY + 1 and 2 x ARRAY + 1, an occasional K of 4 to 24 x ARRAY, edge
+  values of ``m0`` and small shifts that saturate,
+* every vector function, with BCAST1, causal offsets from -2 to 3 (offset 0
+  leaves the first row one valid element), rows of one repeated value for
+  zero-variance LayerNorm, and full-scale inputs,
+* table loads of any image into the class's shadow bank between the ops
+  that use the tables,
+* optimizer accumulate (with and without FIRST) and update, in place or
+  not, followed by the write-back of master, momentum and working copy,
+* one LOOP per program whose body loads, runs a vector op and stores, with
+  argument registers 2 and 3 stepping the input and output addresses.
+
+Operands come from earlier results when one fits, so ops of different units
+feed each other, and an output lands on an older tensor 30% of the time.
+MSE, the optimizer and GRAD are drawn only in training programs. Every
+result that a compute op wrote is stored before ``END`` or ``COMMIT``, so
+every scratchpad byte a job wrote reaches memory. A job reads no scratchpad
+byte it did not write itself, so its results do not depend on other jobs or
+on the random power-on contents.
+
+Wait masks
+~~~~~~~~~~
+
+Each op records the scratchpad lines it reads and writes and the memory it
+reads and writes. A loop body enters this trace once per iteration with its
+own addresses. For every op of the trace the generator walks back over the
+earlier ops and sets the bit of each unit that holds an op whose footprint
+meets its own (read after write, write after read or write after write),
+unless a wait of an op in between already ordered that unit. Ops of one
+unit run in order, so only the DMA needs its own bit, for a load of memory
+that an earlier store wrote. A static op gets the union over its iterations,
+and 10% of the ops get one more random bit and 3% the full mask. Every
+other pair of ops runs concurrently.
+
+Scenario
+~~~~~~~~
+
+A scenario keeps both rings busy. Training jobs are posted whenever their
+ring has room, and inference doorbells ring at random times. Half of the
+doorbells first wait until a chosen unit is busy with training work (seen
+as its busy counter moving) or a commit is in progress, so inference
+preempts training in every unit state. Options add:
+
+* aborts at random cycles, a third of them aimed at the commit,
+* read or write ``SLVERR`` on one beat of a job's input or output, in 20% of
+  the jobs,
+* writes of ``CFG_LR``, ``CFG_MU`` or ``CFG_GSCALE`` at random cycles,
+* a two-slot inference ring, so it wraps while training is preempted,
+* shadow write responses held 200 to 1,500 cycles,
+* one reset at a random cycle with traffic open, and a read of ``ID`` whose
+  valid rises in the first cycle after it.
+
+The model runs whole jobs, so the scenario tells it the order the block
+chose. A training job starts in the model when its descriptor fetch is seen
+on the bus, and every job ends in the model when its status word is in
+memory. Two orders are not visible at the ports, and for each the model runs
+both on copies and keeps the one that gives the job's own results:
+
+* An inference job that arrives during a commit starts after the flip, so
+  its pin may hold the step that was still running when it was fetched.
+* A configuration write accepted after the descriptor fetch of a training
+  job may or may not be taken by it. A write accepted before the fetch must
+  be taken, and no other candidate is offered.
+
+Checks
+~~~~~~
+
+At each job's end its status word and its output slice are compared with
+the model, and at each training job's end both regions of every versioned
+entry. At the end of the scenario every memory page either side wrote is
+compared, then the registers, the non-timing statistics counters and
+``irq``. The bound assertions are on throughout.
+
+Some results are left to timing by the specification, and the model then
+takes them from the block:
+
+* An aborted training job is run in the model with the abort before its
+  first op. Its output slice, the shadow regions and its status word are
+  copied from the block, and the status word is checked for outcome, code
+  and op index only.
+* A write error may end a job at its store or at the ``END`` or ``COMMIT``
+  it reaches after the store has answered. Either op index is accepted, and
+  the output slice and shadows are copied from the block.
+* At a reset, the jobs that ended are checked, every page is compared
+  except the output slices and shadows of jobs in flight, and the model
+  takes the block's memory.
+
+After such a job the scenario also stops comparing what it may have
+changed out of order: ``LOSS``, ``NORM`` and ``STEP_FLAGS`` after a training
+job that did not end cleanly, ``TABLE_STATUS`` of the class, ``ERR_INFO``
+after an ambiguous write error, ``ACT_*`` after an ambiguous configuration
+write, and the statistics after any abort, error or reset. A scenario prints
+each register it left out as a cover line.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 44 24
+
+   * - test
+     - group
+     - what runs
+     - cover points
+   * - ``rand_programs``, ``_b``, ``_c``
+     - small
+     - 16 training and 20 inference jobs of 24 drawn ops each, nothing
+       injected, so every register and counter is compared.
+     - op kind, preemption with each unit busy, ring wrap of both rings,
+       inference pinning a step that committed while it waited
+   * - ``rand_faults``, ``_b``
+     - small
+     - The same with bus errors, configuration writes, a two-slot
+       inference ring, held shadow responses and a reset in mid-traffic.
+     - write error at the store or the last op, configuration write
+       taken or not, reset with reads open
+   * - ``rand_aborts``
+     - small
+     - ``rand_faults`` with aborts, except while training is preempted.
+     - abort phase (running with each unit busy, commit, no job)
+   * - ``rand_scenario``
+     - known
+     - ``rand_aborts`` with aborts also while training is preempted.
+     - abort of a preempted job
+   * - ``config_at_start_sweep``
+     - small
+     - ``CFG_LR`` written one cycle later per run from the training
+       doorbell on. The runs that take the write must all come before those
+       that do not, with no cycle between, and each must match the model
+       run in that order.
+     - configuration write in the cycle a training job starts
+   * - ``abort_stopping_gemm``, ``abort_stopping_dma``
+     - small
+     - Abort as soon as ``STATE`` shows training preempted, while a long
+       GEMM tile or a slow training load is still stopping and the
+       inference job's reads are held.
+     - abort while a unit stops
+
+The random tests print their cover points as ``cover`` lines, and
+``make soak`` adds them up over all runs. The points are what the testbench
+sees at the ports: the op kinds of the programs it ran, the units whose busy
+counters moved around each inference doorbell, ``STATE`` at each abort, the
+outcome of every job and the registers left out of a comparison. Which op of
+a unit was in flight at a doorbell or abort is not visible, so the cross of
+op kind with preemption point is taken per unit, not per op.
+
+CI runs the small-group tests at seed 1. ``make soak SEEDS=N`` runs
+``rand_programs``, ``rand_aborts``, ``rand_faults`` and ``rand_scenario`` at
+seeds 1 to N on the small build, then every known-failure test whose name
+ends in ``_s<seed>`` at that seed, prints the summed cover points and a line
+per test with its failing seeds, and fails if any run failed.
+
+SOAK_RESULTS_PLACEHOLDER
+
 Measured results
 ----------------
 

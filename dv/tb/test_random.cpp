@@ -634,7 +634,10 @@ void Scenario::run() {
           if (units >> u & 1) hit(std::string("preempt with ") + kUnitNames[u] + " busy");
         if (!units) hit("preempt with no unit busy");
       }
-      if (state & SNR_STATE_TRAIN_PREEMPTED) hit("doorbell while training preempted");
+      if (state & SNR_STATE_TRAIN_PREEMPTED) {
+        hit("doorbell while training preempted");
+        if (ring_jobs_[1] >= (1u << ring_log2_[1])) hit("ring wrap inference while training preempted");
+      }
       post(SNR_CLASS_INFER);
       next_infer_ = h_.env.cycle() + h_.rng() % (2 * options_.infer_gap);
     }
