@@ -110,7 +110,7 @@ struct RandJob {
   std::vector<std::pair<unsigned, uint64_t>> input_loads;  // op and first input address it reads
   std::vector<std::pair<unsigned, uint64_t>> output_stores;  // op and first output address it writes
   unsigned last_op = 0;
-  unsigned concurrent_pairs = 0;  // trace pairs of ops on different units with no wait between them
+  unsigned concurrent_pairs = 0;  // ops with an unordered earlier op of another unit
 };
 
 class RandProgramGen {

@@ -78,7 +78,7 @@ class Scenario {
   RandProgramGen gen_;
   RandTableSet tables_;
   std::array<std::deque<Tracked>, 2> open_;  // posted and not ended, in ring order
-  std::array<unsigned, 2> posted_{}, ended_{}, fetches_{};
+  std::array<unsigned, 2> posted_{}, fetches_{};
   std::array<unsigned, 2> ring_log2_{};
   std::array<unsigned, 2> ring_jobs_{};  // jobs since the last ring setup
   std::vector<uint64_t> fetch_log_[2];
@@ -94,7 +94,6 @@ class Scenario {
   bool step_exact_ = true;
   bool act_exact_ = true;
   std::map<std::string, unsigned> cover_;
-  std::vector<uint64_t> layout_lines_;
   uint32_t train_base_ = 0, train_limit_ = 0, infer_base_ = 0, infer_limit_ = 0;
 };
 
@@ -144,6 +143,7 @@ void Scenario::post(unsigned cls) {
   h_.mem_load(job.job.image_addr, job.job.program.image());
   h_.note_program(cls == SNR_CLASS_TRAIN ? "training program" : "inference program", job.job.program);
   for (unsigned k = 0; k < job.job.kinds.size(); ++k) hit(std::string("op ") + rand_kind_name(job.job.kinds[k]));
+  cover_["ops free to overlap an earlier op of another unit"] += job.job.concurrent_pairs;
 
   // injected bus errors, at most one per job
   if (options_.errors && h_.rng() % 100 < 20) {
@@ -378,7 +378,6 @@ void Scenario::process() {
       if (!job.fetched) fetched(cls, job);
       ended(cls, job);
       open_[cls].pop_front();
-      ++ended_[cls];
       refresh_errors();
     }
   };
