@@ -430,7 +430,7 @@ unless a wait of an op in between already ordered that unit. Ops of one
 unit run in order, so only the DMA needs its own bit, for a load of memory
 that an earlier store wrote. A static op gets the union over its iterations,
 and 10% of the ops get one more random bit and 3% the full mask. Every
-other pair of ops runs concurrently.
+other pair of ops of different units may run concurrently.
 
 Scenario
 ~~~~~~~~
@@ -438,7 +438,7 @@ Scenario
 A scenario keeps both rings busy. Training jobs are posted whenever their
 ring has room, and inference doorbells ring at random times. Half of the
 doorbells first wait until a chosen unit is busy with training work (seen
-as its busy counter moving) or a commit is in progress, so inference
+as its busy counter moving) or a commit is in progress, so that inference
 preempts training in every unit state. Options add:
 
 * aborts at random cycles, a third of them aimed at the commit,
@@ -478,9 +478,12 @@ takes them from the block:
   first op. Its output slice, the shadow regions and its status word are
   copied from the block, and the status word is checked for outcome, code
   and op index only.
+* An error stops the job's ops in flight part way, as an abort does, so the
+  output slice (and for training the shadow regions) of a job that ends in
+  error is copied from the block. Its status word is compared in full.
 * A write error may end a job at its store or at the ``END`` or ``COMMIT``
-  it reaches after the store has answered. Either op index is accepted, and
-  the output slice and shadows are copied from the block.
+  it reaches after the store has answered, and either op index is
+  accepted.
 * At a reset, the jobs that ended are checked, every page is compared
   except the output slices and shadows of jobs in flight, and the model
   takes the block's memory.

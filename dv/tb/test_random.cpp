@@ -323,10 +323,10 @@ void Scenario::ended(unsigned cls, Tracked& job) {
       tables_exact_[cls] = false;
       stats_exact_ = false;
     }
-    if (job.write_error) {
-      sync_from_block(job.job.out_lo, job.job.out_hi);
-      sync_from_block(job.slot + SNR_DESC_STATUS_OFFSET, job.slot + SNR_DESC_STATUS_OFFSET + 4);
-    }
+    // An error stops the ops in flight part way, like an abort, so what the
+    // job stored is left to timing.
+    if (outcome == SNR_OUTCOME_ERROR) sync_from_block(job.job.out_lo, job.job.out_hi);
+    if (job.write_error) sync_from_block(job.slot + SNR_DESC_STATUS_OFFSET, job.slot + SNR_DESC_STATUS_OFFSET + 4);
     h_.compare_region({job.job.out_lo, job.job.out_hi, what + " output"});
     return;
   }
@@ -354,11 +354,12 @@ void Scenario::ended(unsigned cls, Tracked& job) {
   } else {
     step_exact_ = true;
   }
-  if (outcome == SNR_OUTCOME_ABORTED || job.write_error) {
+  if (outcome == SNR_OUTCOME_ABORTED || outcome == SNR_OUTCOME_ERROR) {
     sync_from_block(job.job.out_lo, job.job.out_hi);
-    sync_from_block(job.slot + SNR_DESC_STATUS_OFFSET, job.slot + SNR_DESC_STATUS_OFFSET + 4);
     sync_shadows();
   }
+  if (outcome == SNR_OUTCOME_ABORTED || job.write_error)
+    sync_from_block(job.slot + SNR_DESC_STATUS_OFFSET, job.slot + SNR_DESC_STATUS_OFFSET + 4);
   h_.compare_region({job.job.out_lo, job.job.out_hi, what + " output"});
   for (unsigned entry = kRandEntryMaster; entry <= kRandEntryWork; ++entry) {
     for (unsigned version = 0; version < 2; ++version) {
