@@ -198,6 +198,16 @@ bool Scenario::model_matches(const snr::Model& model, const Tracked& job, uint32
   for (uint64_t addr = job.job.out_lo; addr < job.job.out_hi; ++addr) {
     if (h_.env.mem.byte(addr) != model.mem.read8(addr)) return false;
   }
+  // A training job's update may reach memory only through the shadows it
+  // committed.
+  if (job.job.cls == SNR_CLASS_TRAIN) {
+    for (unsigned entry = kRandEntryMaster; entry <= kRandEntryWork; ++entry) {
+      const uint64_t base = rand_versioned_base(entry, model.tt[entry].committed ? 1 : 0);
+      for (uint64_t addr = base; addr < base + kRandVersionedSize; ++addr) {
+        if (h_.env.mem.byte(addr) != model.mem.read8(addr)) return false;
+      }
+    }
+  }
   return true;
 }
 
@@ -361,12 +371,14 @@ void Scenario::ended(unsigned cls, Tracked& job) {
   if (outcome == SNR_OUTCOME_ABORTED || job.write_error)
     sync_from_block(job.slot + SNR_DESC_STATUS_OFFSET, job.slot + SNR_DESC_STATUS_OFFSET + 4);
   h_.compare_region({job.job.out_lo, job.job.out_hi, what + " output"});
+  // The next training job may already be writing the shadows, so only the
+  // committed regions are compared here. A shadow is compared when a later
+  // commit makes it the committed region, and at the end.
   for (unsigned entry = kRandEntryMaster; entry <= kRandEntryWork; ++entry) {
-    for (unsigned version = 0; version < 2; ++version) {
-      const uint64_t base = rand_versioned_base(entry, version);
-      h_.compare_region({base, base + kRandVersionedSize,
-                         what + ": entry " + std::to_string(entry) + " region " + std::to_string(version)});
-    }
+    const unsigned version = h_.model.tt[entry].committed ? 1 : 0;
+    const uint64_t base = rand_versioned_base(entry, version);
+    h_.compare_region({base, base + kRandVersionedSize,
+                       what + ": committed region " + std::to_string(version) + " of entry " + std::to_string(entry)});
   }
 }
 
@@ -419,6 +431,7 @@ const char* const kUnitNames[] = {"dma", "gemm", "vector", "optimizer"};
 bool Scenario::wait_for(unsigned target, uint64_t max_cycles) {
   const uint64_t end = h_.env.cycle() + max_cycles;
   while (h_.env.cycle() < end) {
+    process();
     const uint32_t state = h_.reg_read(SNR_REG_STATE);
     const bool running = (state & SNR_STATE_TRAIN_ACTIVE) && !(state & SNR_STATE_INFER_ACTIVE);
     if (target == 4 && (state & SNR_STATE_COMMIT_BUSY)) return true;
