@@ -38,7 +38,7 @@ SLANG_LINT     := $(SLANG) -Wextra -Werror --quiet
 # module. slang reads the checkers either way.
 top_listed = $(shell grep -q 'snr_npu_top\.sv' rtl/snr_npu_$(1).f && echo yes)
 
-.PHONY: all lint elab test model synth pnr gate coverage formal mutants train20 perf grad clean
+.PHONY: all lint elab test model synth pnr pnr-list gate coverage formal mutants train20 perf grad clean
 all: lint elab test
 
 # LINT
@@ -138,17 +138,80 @@ coverage: | $(BUILD_DIR)
 	@scripts/coverage.sh $(BUILD_DIR)/coverage $(COVERAGE_JOBS)
 
 # SYNTHESIS AND LAYOUT
-# A run is named <build> or <build>.<unit> and has its own folder under
-# $(SYN_DIR). It starts from a copy of rtl/ and syn/, because the flow runs
-# far longer than the edits made to the tree meanwhile. Runs go one at a
-# time: a layout takes most of the machine's memory.
+# A run is named <build>, <build>.<module> or <build>.<module>.<variant> and
+# has its own folder under $(SYN_DIR). It starts from a copy of rtl/ and
+# syn/, because the flow runs far longer than the edits made to the tree
+# meanwhile. PARAMS.<run> overrides top parameters of the build for one run,
+# so a module can be laid out at a reduced size.
 SYN_DIR    := $(BUILD_DIR)/syn
 SYN_CORES  ?= 4
 SYNTH_RUNS ?= small large
-PNR_UNITS  ?= snr_tvt snr_cp snr_dma snr_opt snr_spad snr_vec snr_gemm
-PNR_RUNS   ?= $(addprefix small.,$(PNR_UNITS))
 IVERILOG   ?= iverilog
 VVP        ?= vvp
+
+# LAYOUT RUNS
+# Every RTL module lies inside at least one run. The list starts with the
+# modules least likely to change and ends with the largest ones. The table
+# in doc/implementation.rst gives the modules and sizes of each run.
+PNR_RUNS ?= \
+  small.snr_reset_sync \
+  small.snr_fifo \
+  small.snr_rr_arb \
+  small.snr_ram_sp \
+  small.snr_cp_ctl \
+  small.snr_cp_stats \
+  small.snr_cp_ring \
+  small.snr_cp_fetch \
+  small.snr_cp_job \
+  small.snr_dma_ctl \
+  small.snr_dma_agen \
+  small.snr_cp_regs \
+  small.snr_cp_ctx \
+  small.snr_cp_seq \
+  small.snr_tvt_scan \
+  small.snr_dma_op \
+  small.snr_dma_rd \
+  small.snr_dma_wr \
+  small.snr_spad_bank \
+  small.snr_pe \
+  small.snr_gemm_acc \
+  small.snr_requant \
+  small.snr_gemm_walk \
+  small.snr_gemm_fetch \
+  small.snr_gemm_slot \
+  small.snr_corner_turn \
+  small.snr_gemm_out \
+  small.snr_gemm_ctl \
+  small.snr_opt_mul \
+  small.snr_opt_out \
+  small.snr_vec_mul \
+  small.snr_vec_tidx \
+  small.snr_vec_walk \
+  small.snr_vec_red \
+  small.snr_vec_rd \
+  small.snr_vec_wasm \
+  small.snr_vec_seq \
+  small.snr_vec_tables \
+  small.snr_vec_norm \
+  small.snr_vec_ctrl \
+  small.snr_stager \
+  small.snr_gemm.a2 \
+  small.snr_opt_lane \
+  small.snr_vec_lane \
+  small.snr_dma \
+  small.snr_tvt \
+  small.snr_cp \
+  small.snr_spad.s16k \
+  small.snr_opt \
+  small.snr_vec.l1
+
+PARAMS.small.snr_gemm.a2   := ARRAY=2
+PARAMS.small.snr_spad.s16k := SPAD_BYTES=16384
+PARAMS.small.snr_vec.l1    := VEC_LANES=1
+
+# FLOW.<run> sets flow variables for one run. The two reset flops are wider
+# than the core that 40% utilization gives nine cells.
+FLOW.small.snr_reset_sync := CORE_UTILIZATION=5
 
 run_build   = $(word 1,$(subst ., ,$(1)))
 run_top     = $(or $(word 2,$(subst ., ,$(1))),$(TOP))
@@ -165,7 +228,7 @@ snapshot = rm -rf $(call run_dir,$(1),$(2)) && mkdir -p $(call run_dir,$(1),$(2)
 flow = cd $(call run_dir,$(1),$(2)) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
   make -f "$$FLOW_HOME/Makefile" DESIGN_CONFIG=$(call run_dir,$(1),$(2))/src/syn/config.mk \
   SNR_TREE=$(call run_dir,$(1),$(2))/src SNR_BUILD=$(call run_build,$(1)) \
-  SNR_TOP=$(call run_top,$(1)) NUM_CORES=$(SYN_CORES)
+  SNR_TOP=$(call run_top,$(1)) SNR_PARAMS="$(PARAMS.$(1))" NUM_CORES=$(SYN_CORES) $(FLOW.$(1))
 
 # Fails unless the summary holds every named line and none says fail.
 summary_check = awk -v need="$(2)" 'BEGIN { n = split(need, k, " "); for (i = 1; i <= n; i++) want[k[i]] = 1 } \
@@ -179,6 +242,9 @@ synth: $(addprefix synth-,$(SYNTH_RUNS))
 pnr: $(addprefix pnr-,$(PNR_RUNS)) gate
 	@echo "pnr: runs routed and met timing at WC and BC: $(PNR_RUNS)"
 
+pnr-list:
+	@printf '%s\n' $(PNR_RUNS)
+
 synth_netlist = $(call snapshot,$(1),synth) && \
   $(call flow,$(1),synth) synth > $(call run_dir,$(1),synth)/flow.log 2>&1 || \
   { tail -n 30 $(call run_dir,$(1),synth)/flow.log; exit 1; }
@@ -189,9 +255,10 @@ synth-%:
 	$(call flow,$*,synth) run RUN_SCRIPT=$(call run_dir,$*,synth)/src/syn/synth_timing.tcl \
 	  > $(call run_dir,$*,synth)/timing.log 2>&1
 	@cat $(call run_out,$*,synth,reports)/snr_synth_summary.txt
+	@cat $(call run_out,$*,synth,reports)/snr_synth_units.txt
 	@cat $(call run_out,$*,synth,reports)/snr_synth_paths.rpt
 	@$(call summary_check,$(call run_out,$*,synth,reports)/snr_synth_summary.txt,\
-	  cells macros area_um2 setup_wns_ps setup_tns_ps setup_failing_endpoints)
+	  cells flops macros area_um2 setup_wns_ps setup_tns_ps setup_failing_endpoints)
 	@awk '$$1 == "setup_wns_ps" && $$2 < 0 { exit 1 }' $(call run_out,$*,synth,reports)/snr_synth_summary.txt || \
 	  { echo "synth-$*: negative setup slack at WC" >&2; exit 1; }
 
@@ -207,23 +274,63 @@ pnr-%:
 	  unrouted_nets router_drc setup_wns_WC setup_tns_WC hold_wns_WC hold_tns_WC \
 	  setup_wns_BC setup_tns_BC hold_wns_BC hold_tns_BC cells)
 
-# GATE-LEVEL RESET CHECK
-# The small build's synthesized netlist, started from X in Icarus with the
-# platform's cell models and the project's own model of the RAM macro. The
-# compile alone needs about 14 GB, so it must not run beside a layout.
-GATE_NETLIST = $(call run_out,small,synth,results)/1_2_yosys.v
-GATE_CELLS   = $$(ls "$$FLOW_HOME"/platforms/asap7/verilog/stdcell/*RVT*.v) \
+# GATE-LEVEL CHECKS
+# Both take the small build's synthesized netlist, which keeps the shared
+# modules of syn/share_modules.tcl as hierarchy.
+#
+# The reset check starts the netlist from X in Icarus with the platform's
+# cell models and the project's own model of the RAM macro.
+#
+# The top-level test builds the C++ harness of dv/tb around a simulation
+# netlist, in which yosys has replaced every cell by the logic of its Liberty
+# function, and runs GATE_TEST against the reference model. The sources are
+# those of the dv/tb build with the netlist in place of the RTL.
+GATE_DIR     := $(SYN_DIR)/gate
+GATE_TEST    ?= e2e_train_infer
+GATE_NETLIST  = $(call run_out,small,synth,results)/1_2_yosys.v
+GATE_CELLS    = $$(ls "$$FLOW_HOME"/platforms/asap7/verilog/stdcell/*RVT*.v) \
   "$$FLOW_HOME"/platforms/asap7/verilog/stdcell/empty.v
+GATE_LIB_DIR  = $$FLOW_HOME/platforms/asap7/lib/NLDM
+GATE_LIBS     = $(addprefix $(GATE_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+GATE_SIM      = $(GATE_DIR)/snr_npu_top_sim.v
 
-gate:
+gate_param    = $(shell sed -n 's/^-G$(1)=//p' rtl/snr_npu_small.f)
+GATE_TB_SRCS := $(abspath $(filter-out %/selftest.cpp,$(wildcard dv/tb/*.cpp)) \
+  $(filter-out %_test.cpp %test_%.cpp %main.cpp,$(wildcard dv/model/*.cpp)) \
+  $(addprefix dv/step/,step_case.cpp step_builder.cpp step_program.cpp))
+GATE_CFLAGS  := -O2 -std=c++17 -I$(ROOT)/dv/tb -I$(ROOT)/sw -I$(ROOT)/dv/model -I$(ROOT)/dv/step \
+  -DSNR_TB_ARRAY=$(call gate_param,ARRAY) -DSNR_TB_SPAD_BYTES=$(call gate_param,SPAD_BYTES) \
+  -DSNR_TB_VEC_LANES=$(call gate_param,VEC_LANES)
+
+.PHONY: gate-netlist gate-reset gate-test
+gate: gate-reset gate-test
+
+gate-netlist:
 	$(flow_home_check)
 	test -f $(GATE_NETLIST) || { $(call synth_netlist,small); }
-	mkdir -p $(SYN_DIR)/gate
-	$(IVERILOG) -g2012 -gno-specify -o $(SYN_DIR)/gate/snr_gate.vvp -s snr_gate_tb \
+
+gate-reset: gate-netlist
+	mkdir -p $(GATE_DIR)
+	$(IVERILOG) -g2012 -gno-specify -o $(GATE_DIR)/snr_gate.vvp -s snr_gate_tb \
 	  dv/gate/snr_gate_tb.v dv/gate/fakeram7_256x256.v $(GATE_NETLIST) $(GATE_CELLS) \
-	  > $(SYN_DIR)/gate/compile.log 2>&1 || { tail -n 30 $(SYN_DIR)/gate/compile.log; exit 1; }
-	$(VVP) -n $(SYN_DIR)/gate/snr_gate.vvp | tee $(SYN_DIR)/gate/run.log
-	@grep -q '^PASS' $(SYN_DIR)/gate/run.log && ! grep -q '^FAIL' $(SYN_DIR)/gate/run.log
+	  > $(GATE_DIR)/compile.log 2>&1 || { tail -n 30 $(GATE_DIR)/compile.log; exit 1; }
+	$(VVP) -n $(GATE_DIR)/snr_gate.vvp | tee $(GATE_DIR)/run.log
+	@grep -q '^PASS' $(GATE_DIR)/run.log && ! grep -q '^FAIL' $(GATE_DIR)/run.log
+
+gate-test: gate-netlist
+	mkdir -p $(GATE_DIR)
+	SNR_GATE_LIBS="$(GATE_LIBS)" SNR_GATE_MACRO_LIBS="$(GATE_LIB_DIR)/fakeram7_256x256.lib" \
+	  SNR_GATE_NETLIST=$(GATE_NETLIST) SNR_GATE_TOP=$(TOP) SNR_GATE_OUT=$(GATE_SIM) \
+	  $(YOSYS) -q -l $(GATE_DIR)/sim_netlist.log -c dv/gate/sim_netlist.tcl
+	$(VERILATOR) --cc --exe --build --x-assign unique --x-initial unique -O2 --build-jobs 2 \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) $(GATE_SIM) dv/gate/fakeram7_256x256.v \
+	  -Mdir $(ROOT)/$(GATE_DIR)/obj -o snr_tb -CFLAGS "$(GATE_CFLAGS)" $(GATE_TB_SRCS) \
+	  > $(GATE_DIR)/build.log 2>&1 || { tail -n 30 $(GATE_DIR)/build.log; exit 1; }
+	set -o pipefail; $(GATE_DIR)/obj/snr_tb --test $(GATE_TEST) --seed 1 +verilator+rand+reset+2 \
+	  +verilator+seed+1 | tee $(GATE_DIR)/test.log
+	@grep -q '^PASS $(GATE_TEST) ' $(GATE_DIR)/test.log
 
 # PERFORMANCE AND GRADIENT TARGETS
 # Both run outside CI: the large build takes minutes to compile.

@@ -4,6 +4,7 @@
 # the build's parameters, so snr_gemm of the large build is the 32 x 32 array.
 SNR_BUILD ?= small
 SNR_TOP   ?= snr_npu_top
+SNR_PARAMS ?=
 
 ifeq ($(SNR_TREE),)
   $(error SNR_TREE must name the source snapshot to implement)
@@ -25,15 +26,22 @@ export DESIGN_NICKNAME = snr_$(SNR_BUILD)_$(SNR_TOP)
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_FILES      = $(addprefix $(SNR_TREE)/rtl/,$(SNR_SOURCES))
 export VERILOG_DEFINES    = -DSNR_ASAP7 -DSYNTHESIS
-export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(SNR_LINES))))
+# SNR_PARAMS (ARRAY=2) comes after the build's values and overrides them.
+export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(SNR_LINES))) $(SNR_PARAMS))
 export SDC_FILE           = $(SNR_TREE)/syn/constraint.sdc
 
 # SYNTHESIS
 # Hierarchy is kept down to about 5,000 gates so paths carry unit names.
+# read_slang gives every instance a module of its own, and
+# syn/share_modules.tcl merges the identical ones again, so each replicated
+# module below is mapped once however many instances the build has.
 export SYNTH_ARGS              = -noabc
 export ADDER_MAP_FILE          =
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 5000
+export SYNTH_CANONICALIZE_TCL  = $(SNR_TREE)/syn/share_modules.tcl
+export SNR_KEEP_MODULES        = snr_pe snr_requant snr_gemm_acc snr_vec_lane \
+  snr_vec_mul snr_opt_lane snr_opt_mul snr_spad_bank
 
 # FIFOs, skid buffers and the PE weight registers are flop arrays above the
 # flow's 4,096-bit default. Every single-port RAM goes through snr_ram_sp,

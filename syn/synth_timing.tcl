@@ -14,22 +14,51 @@ set summary [open $::env(REPORTS_DIR)/snr_synth_summary.txt w]
 set scene [sta::find_scene WC]
 
 # CELLS AND AREA
+# Units are counted by the first two levels of the instance name, so
+# u_gemm/u_array is a unit of its own and the top's glue counts as "top".
 set cells 0
+set flops 0
 set macros 0
 set area 0.0
+set unit_cells [dict create]
+set unit_flops [dict create]
 set block [ord::get_db_block]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  set sequential [expr { [$master isSequential] && ![$master isBlock] }]
   incr cells
+  incr flops $sequential
   if { [$master isBlock] } {
     incr macros
   }
   set area [expr { $area + [$master getWidth] * [$master getHeight] }]
+
+  set path [split [$inst getName] "/"]
+  set units [list top]
+  if { [llength $path] > 1 } {
+    set units [list [lindex $path 0]]
+    if { [llength $path] > 2 } {
+      lappend units [join [lrange $path 0 1] "/"]
+    }
+  }
+  foreach unit $units {
+    dict incr unit_cells $unit
+    dict incr unit_flops $unit $sequential
+  }
 }
 set dbu [$block getDbUnitsPerMicron]
 puts $summary "cells $cells"
+puts $summary "flops $flops"
 puts $summary "macros $macros"
 puts $summary [format "area_um2 %.1f" [expr { $area / $dbu / $dbu }]]
+
+set file [open $::env(REPORTS_DIR)/snr_synth_units.txt w]
+puts $file [format "%-48s %10s %10s" unit cells flops]
+foreach unit [lsort [dict keys $unit_cells]] {
+  puts $file [format "%-48s %10d %10d" $unit [dict get $unit_cells $unit] \
+    [dict get $unit_flops $unit]]
+}
+close $file
 
 # SLACK
 set wns [sta::worst_slack_scene $scene max]
