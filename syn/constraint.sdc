@@ -17,8 +17,19 @@ set io_min [expr {$clock_period * 0.02}]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $io_min -clock clk $data_inputs
+# A unit's inputs come from flops on the same clock tree as its own, so the
+# input delays count from the clock at one of its registers, which follows
+# the tree at each corner once it is built. Counted from the clock port,
+# every flop that takes an input directly would fail hold by the whole
+# insertion delay after CTS. A run without registers counts from the port.
+set reference [lindex [all_registers -clock_pins] 0]
+set reference_args {}
+if { $reference ne "" } {
+  set reference_args [list -reference_pin $reference]
+}
+
+set_input_delay -max $io_max -clock clk {*}$reference_args $data_inputs
+set_input_delay -min $io_min -clock clk {*}$reference_args $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
 
