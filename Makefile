@@ -210,8 +210,20 @@ PARAMS.small.snr_spad.s16k := SPAD_BYTES=16384
 PARAMS.small.snr_vec.l1    := VEC_LANES=1
 
 # FLOW.<run> sets flow variables for one run. The two reset flops are wider
-# than the core that 40% utilization gives nine cells.
+# than the core that 40% utilization gives nine cells, and the RAM macro
+# (33 x 84 um) is taller than the square core of its wrapper at 40%. The
+# other runs below have more port bits than the edge of that core holds
+# (about 10 pins per um), so their cores are made larger to fit the pins.
 FLOW.small.snr_reset_sync := CORE_UTILIZATION=5
+FLOW.small.snr_ram_sp     := CORE_UTILIZATION=20
+FLOW.small.snr_tvt_scan   := CORE_UTILIZATION=6
+FLOW.small.snr_spad_bank  := CORE_UTILIZATION=18
+FLOW.small.snr_cp_seq     := CORE_UTILIZATION=10
+FLOW.small.snr_cp_fetch   := CORE_UTILIZATION=4
+FLOW.small.snr_cp_job     := CORE_UTILIZATION=25
+FLOW.small.snr_dma_ctl    := CORE_UTILIZATION=7
+FLOW.small.snr_vec_rd     := CORE_UTILIZATION=12
+FLOW.small.snr_vec_seq    := CORE_UTILIZATION=25
 
 run_build   = $(word 1,$(subst ., ,$(1)))
 run_top     = $(or $(word 2,$(subst ., ,$(1))),$(TOP))
