@@ -148,6 +148,7 @@ SYN_CORES  ?= 4
 SYNTH_RUNS ?= small large
 IVERILOG   ?= iverilog
 VVP        ?= vvp
+STA        ?= sta
 
 # LAYOUT RUNS
 # Every RTL module lies inside at least one run. The list starts with the
@@ -257,15 +258,38 @@ pnr: $(addprefix pnr-,$(PNR_RUNS)) gate
 pnr-list:
 	@printf '%s\n' $(PNR_RUNS)
 
+# Synthesis stops at the flow's netlist, and OpenSTA times it with the
+# flow's slow-corner Liberty files. Loading the large build into the flow's
+# database takes more memory than this machine leaves for one run.
+run_netlist = results/asap7/snr_$(call run_build,$(1))_$(call run_top,$(1))/base/1_2_yosys.v
+
 synth_netlist = $(call snapshot,$(1),synth) && \
-  $(call flow,$(1),synth) synth > $(call run_dir,$(1),synth)/flow.log 2>&1 || \
+  $(call flow,$(1),synth) $(call run_netlist,$(1)) > $(call run_dir,$(1),synth)/flow.log 2>&1 || \
   { tail -n 30 $(call run_dir,$(1),synth)/flow.log; exit 1; }
+
+# The large build linked flat needs about 17 GB in OpenSTA, so its
+# replicated modules are timed alone and enter the top-level timing as
+# Liberty models (syn/block_model.tcl). The small build is timed flat.
+SYNTH_MODELS.large := snr_pe snr_requant snr_gemm_acc snr_vec_lane snr_spad_bank
+
+synth_env = SNR_LIBS="$$libs" SNR_NETLIST=$(call run_dir,$(1),synth)/$(call run_netlist,$(1)) \
+  SNR_SDC=$(call run_dir,$(1),synth)/src/syn/constraint.sdc SNR_MODEL_DIR=$(call run_out,$(1),synth,reports)/models
 
 synth-%:
 	$(flow_home_check)
 	$(call synth_netlist,$*)
-	$(call flow,$*,synth) run RUN_SCRIPT=$(call run_dir,$*,synth)/src/syn/synth_timing.tcl \
-	  > $(call run_dir,$*,synth)/timing.log 2>&1
+	libs="$$($(call flow,$*,synth) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" && \
+	  mkdir -p $(call run_out,$*,synth,reports)/models && \
+	  for module in $(SYNTH_MODELS.$*); do \
+	    $(call synth_env,$*) SNR_MODULE=$$module \
+	    $(STA) -no_splash -exit $(call run_dir,$*,synth)/src/syn/block_model.tcl \
+	    > $(call run_dir,$*,synth)/model_$$module.log 2>&1 || \
+	    { tail -n 30 $(call run_dir,$*,synth)/model_$$module.log; exit 1; }; \
+	  done && \
+	  $(call synth_env,$*) SNR_MODELS="$(SYNTH_MODELS.$*)" SNR_TOP=$(call run_top,$*) \
+	  SNR_REPORTS=$(call run_out,$*,synth,reports) \
+	  $(STA) -no_splash -exit $(call run_dir,$*,synth)/src/syn/synth_timing.tcl \
+	  > $(call run_dir,$*,synth)/timing.log 2>&1 || { tail -n 30 $(call run_dir,$*,synth)/timing.log; exit 1; }
 	@cat $(call run_out,$*,synth,reports)/snr_synth_summary.txt
 	@cat $(call run_out,$*,synth,reports)/snr_synth_units.txt
 	@cat $(call run_out,$*,synth,reports)/snr_synth_paths.rpt
@@ -331,11 +355,14 @@ gate-reset: gate-netlist
 	$(VVP) -n $(GATE_DIR)/snr_gate.vvp | tee $(GATE_DIR)/run.log
 	@grep -q '^PASS' $(GATE_DIR)/run.log && ! grep -q '^FAIL' $(GATE_DIR)/run.log
 
-gate-test: gate-netlist
+$(GATE_SIM): $(GATE_NETLIST) dv/gate/sim_netlist.tcl
 	mkdir -p $(GATE_DIR)
 	SNR_GATE_LIBS="$(GATE_LIBS)" SNR_GATE_MACRO_LIBS="$(GATE_LIB_DIR)/fakeram7_256x256.lib" \
-	  SNR_GATE_NETLIST=$(GATE_NETLIST) SNR_GATE_TOP=$(TOP) SNR_GATE_OUT=$(GATE_SIM) \
+	  SNR_GATE_NETLIST=$(GATE_NETLIST) SNR_GATE_TOP=$(TOP) SNR_GATE_OUT=$@ \
 	  $(YOSYS) -q -l $(GATE_DIR)/sim_netlist.log -c dv/gate/sim_netlist.tcl
+
+gate-test: gate-netlist
+	$(MAKE) --no-print-directory $(GATE_SIM)
 	$(VERILATOR) --cc --exe --build --x-assign unique --x-initial unique -O2 --build-jobs 2 \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) $(GATE_SIM) dv/gate/fakeram7_256x256.v \
 	  -Mdir $(ROOT)/$(GATE_DIR)/obj -o snr_tb -CFLAGS "$(GATE_CFLAGS)" $(GATE_TB_SRCS) \

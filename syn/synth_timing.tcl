@@ -1,79 +1,152 @@
-# SLOW CORNER ONLY
-define_corners WC
-foreach lib $::env(WC_LIB_FILES) {
-  read_liberty -corner WC $lib
+# Slow-corner timing of a synthesized netlist in OpenSTA.
+
+# The netlist keeps the shared modules as hierarchy, and OpenSTA links it
+# whole, so every path is timed across module boundaries. A module named in
+# SNR_MODELS is replaced by the Liberty model that syn/block_model.tcl wrote
+# for it, because the large build linked flat needs about 17 GB. Its
+# internal slack and its size come from that script's figures.
+suppress_msg 1111 1212
+
+foreach lib $::env(SNR_LIBS) {
+  read_liberty $lib
 }
-read_db $::env(RESULTS_DIR)/1_synth.odb
-read_sdc $::env(RESULTS_DIR)/1_synth.sdc
+set models [dict create]
+foreach module $::env(SNR_MODELS) {
+  read_liberty $::env(SNR_MODEL_DIR)/$module.lib
+  set info [dict create]
+  set file [open $::env(SNR_MODEL_DIR)/$module.txt]
+  foreach line [split [string trim [read $file]] "\n"] {
+    dict set info [lindex $line 0] [lindex $line 1]
+  }
+  close $file
+  dict set models $module $info
+}
+read_verilog $::env(SNR_NETLIST)
+link_design $::env(SNR_TOP)
+read_sdc $::env(SNR_SDC)
 
 # The reset tree is a single unbuffered net with thousands of loads until
 # placement, so paths through it are left to the routed check.
 set_false_path -through [get_nets -of_objects [all_registers -async_pins]]
 
-set summary [open $::env(REPORTS_DIR)/snr_synth_summary.txt w]
-set scene [sta::find_scene WC]
+set reports $::env(SNR_REPORTS)
+set summary [open $reports/snr_synth_summary.txt w]
 
 # CELLS AND AREA
-# Units are counted by the first two levels of the instance name, so
-# u_gemm/u_array is a unit of its own and the top's glue counts as "top".
+# Units are the first two levels of the instance name, with generate indices
+# folded (u_opt/g_lane[*] holds all four lanes). Kept hierarchy is separated
+# by "/" and flattened hierarchy by ".", so both count as a level. Cells of
+# the top module itself count as "top".
+proc unit_names { name } {
+  regsub -all {\\?\[[0-9]+\\?\]} $name {[*]} name
+  set path [split $name "/."]
+  if { [llength $path] < 2 } {
+    return [list top]
+  }
+  set units [list [lindex $path 0]]
+  if { [llength $path] > 2 } {
+    lappend units [join [lrange $path 0 1] "/"]
+  }
+  return $units
+}
+
+set cell_count [dict create]
+set unit_cells [dict create]
+set unit_flops [dict create]
+
+proc walk { instance } {
+  set iterator [$instance child_iterator]
+  while { [$iterator has_next] } {
+    set child [$iterator next]
+    if { [$child is_leaf] } {
+      set name [get_name [$child cell]]
+      dict incr ::cell_count $name
+      set cells 1
+      set flops 0
+      if { [dict exists $::models $name] } {
+        set cells [dict get $::models $name cells]
+        set flops [dict get $::models $name flops]
+      }
+      foreach unit [unit_names [get_full_name $child]] {
+        dict incr ::unit_cells $unit $cells
+        dict incr ::unit_flops $unit $flops
+      }
+    } else {
+      walk $child
+    }
+  }
+  $iterator finish
+}
+walk [sta::top_instance]
+
 set cells 0
 set flops 0
 set macros 0
 set area 0.0
-set unit_cells [dict create]
-set unit_flops [dict create]
-set block [ord::get_db_block]
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  set sequential [expr { [$master isSequential] && ![$master isBlock] }]
-  incr cells
-  incr flops $sequential
-  if { [$master isBlock] } {
-    incr macros
+dict for {name count} $cell_count {
+  if { [dict exists $models $name] } {
+    incr cells [expr { $count * [dict get $models $name cells] }]
+    incr flops [expr { $count * [dict get $models $name flops] }]
+    incr macros [expr { $count * [dict get $models $name macros] }]
+    set area [expr { $area + $count * [dict get $models $name area_um2] }]
+    continue
   }
-  set area [expr { $area + [$master getWidth] * [$master getHeight] }]
+  incr cells $count
+  if { [string match fakeram* $name] } {
+    incr macros $count
+  }
+  set lib_cell [lindex [get_lib_cells */$name] 0]
+  set area [expr { $area + $count * [get_property $lib_cell area] }]
+}
 
-  set path [split [$inst getName] "/"]
-  set units [list top]
-  if { [llength $path] > 1 } {
-    set units [list [lindex $path 0]]
-    if { [llength $path] > 2 } {
-      lappend units [join [lrange $path 0 1] "/"]
-    }
+foreach register [all_registers -cells] {
+  if { [string match fakeram* [get_property $register ref_name]] } {
+    continue
   }
-  foreach unit $units {
-    dict incr unit_cells $unit
-    dict incr unit_flops $unit $sequential
+  incr flops
+  foreach unit [unit_names [get_full_name $register]] {
+    dict incr unit_flops $unit
   }
 }
-set dbu [$block getDbUnitsPerMicron]
+
 puts $summary "cells $cells"
 puts $summary "flops $flops"
 puts $summary "macros $macros"
-puts $summary [format "area_um2 %.1f" [expr { $area / $dbu / $dbu }]]
+puts $summary [format "area_um2 %.1f" $area]
 
-set file [open $::env(REPORTS_DIR)/snr_synth_units.txt w]
-puts $file [format "%-48s %10s %10s" unit cells flops]
+set file [open $reports/snr_synth_units.txt w]
+puts $file [format "%-40s %10s %10s" unit cells flops]
 foreach unit [lsort [dict keys $unit_cells]] {
-  puts $file [format "%-48s %10d %10d" $unit [dict get $unit_cells $unit] \
-    [dict get $unit_flops $unit]]
+  set unit_flop_count 0
+  if { [dict exists $unit_flops $unit] } {
+    set unit_flop_count [dict get $unit_flops $unit]
+  }
+  puts $file [format "%-40s %10d %10d" $unit [dict get $unit_cells $unit] $unit_flop_count]
 }
 close $file
 
 # SLACK
-set wns [sta::worst_slack_scene $scene max]
-set tns [sta::total_negative_slack_scene_cmd $scene max]
+# A modelled module's register-to-register paths count with the rest.
+set wns [worst_slack -max]
+dict for {module info} $models {
+  set internal [dict get $info internal_wns_ps]
+  puts $summary [format "internal_wns_ps_%s %.1f" $module $internal]
+  if { $internal < $wns } {
+    set wns $internal
+  }
+}
+set tns [total_negative_slack -max]
 set failing [llength [find_timing_paths -path_delay max -group_path_count 1000000 \
   -slack_max -0.001]]
-puts $summary "setup_wns_ps [sta::format_time $wns 1]"
-puts $summary "setup_tns_ps [sta::format_time $tns 1]"
+puts $summary [format "setup_wns_ps %.1f" $wns]
+puts $summary [format "setup_tns_ps %.1f" $tns]
 puts $summary "setup_failing_endpoints $failing"
 close $summary
 
 # WORST PATHS
 # The second list keeps the worst path per pair of start and end signals,
 # with bit indices dropped, so one wide bus does not fill the table.
-set report $::env(REPORTS_DIR)/snr_synth_paths.rpt
+set report $reports/snr_synth_paths.rpt
 report_checks -path_delay max -group_path_count 10 -format summary > $report
 
 proc signal_name { pin } {
@@ -104,4 +177,4 @@ puts $file [join $rows "\n"]
 close $file
 
 report_checks -path_delay max -group_path_count 10 -fields {fanout} \
-  > $::env(REPORTS_DIR)/snr_synth_paths_full.rpt
+  > $reports/snr_synth_paths_full.rpt
