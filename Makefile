@@ -364,7 +364,8 @@ $(GATE_SIM): $(GATE_NETLIST) dv/gate/sim_netlist.tcl
 gate-test: gate-netlist
 	$(MAKE) --no-print-directory $(GATE_SIM)
 	$(VERILATOR) --cc --exe --build --x-assign unique --x-initial unique -O2 --build-jobs 2 \
-	  -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) $(GATE_SIM) dv/gate/fakeram7_256x256.v \
+	  -Wno-fatal -Wno-lint -Wno-style --hierarchical --top-module $(TOP) dv/gate/snr_gate.vlt \
+	  $(GATE_SIM) dv/gate/fakeram7_256x256.v \
 	  -Mdir $(ROOT)/$(GATE_DIR)/obj -o snr_tb -CFLAGS "$(GATE_CFLAGS)" $(GATE_TB_SRCS) \
 	  > $(GATE_DIR)/build.log 2>&1 || { tail -n 30 $(GATE_DIR)/build.log; exit 1; }
 	set -o pipefail; $(GATE_DIR)/obj/snr_tb --test $(GATE_TEST) --seed 1 +verilator+rand+reset+2 \
