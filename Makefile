@@ -259,8 +259,8 @@ pnr-list:
 	@printf '%s\n' $(PNR_RUNS)
 
 # Synthesis stops at the flow's netlist, and OpenSTA times it with the
-# flow's slow-corner Liberty files. Loading the large build into the flow's
-# database takes more memory than this machine leaves for one run.
+# flow's slow-corner Liberty files. The flow's own database of the large
+# build needs several times the memory of OpenSTA alone.
 run_netlist = results/asap7/snr_$(call run_build,$(1))_$(call run_top,$(1))/base/1_2_yosys.v
 
 synth_netlist = $(call snapshot,$(1),synth) && \

@@ -4,49 +4,83 @@ Implementation
 We implement Sunrise-NPU with the stock OpenROAD flow (OpenROAD-flow-scripts)
 on ASAP7 at one clock of 320 MHz (3,125 ps). One configuration
 (``syn/config.mk``) and one constraint file (``syn/constraint.sdc``) serve
-every run, whether it takes the whole top level or one unit. Two short
-OpenROAD scripts read the flow's results: ``syn/synth_timing.tcl`` times the
-synthesized netlist and ``syn/signoff.tcl`` checks a routed layout.
+every run, whether it takes the whole top level or one module. Four short
+scripts sit beside them:
+
+* ``syn/share_modules.tcl`` merges the modules that the slang front end makes
+  for every instance, so a replicated module is mapped once.
+* ``syn/synth_timing.tcl`` times a synthesized netlist in OpenSTA at the slow
+  corner and counts cells and flops per unit.
+* ``syn/block_model.tcl`` times one replicated module alone and writes a
+  Liberty model of it for the large build's top-level timing.
+* ``syn/signoff.tcl`` checks a routed layout at both corners.
 
 Runs and targets
 ----------------
 
-A run is named after the build and, for a unit, the module to implement
-(``small``, ``large.snr_spad``, ``small.snr_dma_op``). It works in its own
-folder under ``build/syn`` on a copy of ``rtl/`` and ``syn/`` taken when it
-starts, so edits to the tree during a run do not reach it. The flow is found
-through ``$FLOW_HOME``, and every target fails at once without it. Runs go
-one at a time with four cores.
+A run is named after the build and, for a module, the module to implement
+(``small``, ``large``, ``small.snr_cp_regs``, ``small.snr_gemm.a2``). It
+works in its own folder under ``build/syn`` on a copy of ``rtl/`` and
+``syn/`` taken when it starts, so edits to the tree during a run do not
+reach it. The flow is found through ``$FLOW_HOME``, and every target fails
+at once without it.
 
 =======================  ===================================================
 target                   what it does
 =======================  ===================================================
-``make synth-<run>``     flow synthesis, then slow-corner timing, cell count
-                         and area of the netlist. Fails on a missing report
-                         line or a negative setup slack.
+``make synth-<run>``     flow synthesis to a netlist, then slow-corner timing,
+                         cells, flops, area and macros in OpenSTA. Fails on a
+                         missing report line or a negative setup slack.
 ``make synth``           ``synth-<run>`` for every run in ``SYNTH_RUNS``
+                         (``small large``)
 ``make pnr-<run>``       flow up to ``finish``, then the routed checks at WC
                          and BC. Fails on an unrouted net, a router DRC
                          violation, a negative setup or hold slack at either
                          corner, or a missing check line.
 ``make pnr``             ``pnr-<run>`` for every run in ``PNR_RUNS``, then
                          ``make gate``
-``make gate``            gate-level reset check of the small build's
-                         synthesized netlist in Icarus
+``make pnr-list``        prints ``PNR_RUNS``
+``make gate-reset``      reset check of the small build's netlist in Icarus
+``make gate-test``       one top-level test of ``dv/tb`` on the small build's
+                         netlist in Verilator (``GATE_TEST``)
+``make gate``            both gate-level checks
 =======================  ===================================================
 
 The file list of the build (``rtl/snr_npu_<build>.f``) gives both the
-sources and the top-level parameters, so a unit run of the large build gets
-``ARRAY=32``, ``SPAD_BYTES=2097152`` and ``VEC_LANES=16`` wherever the unit
-declares them.
+sources and the top-level parameters. ``PARAMS.<run>`` in the Makefile
+overrides them for one run (``ARRAY=2``), and ``FLOW.<run>`` sets flow
+variables for one run, which we use only for the core utilization of runs
+whose ports or macros do not fit the default core.
 
 Configuration follows the project's tool notes: the slang front end,
 ``SYNTH_ARGS = -noabc`` with an empty ``ADDER_MAP_FILE``, ``CORNERS = WC BC``
 with the RAM macro's Liberty in both corners, and a macro halo of 2 um.
-Synthesis keeps hierarchy above about 5,000 gates, so reported paths carry
-unit names. ``SYNTH_MEMORY_MAX_BITS`` is raised to 65,536 because FIFOs and
-skid buffers are meant as flops. Every single-port RAM goes through
-``snr_ram_sp``, which maps arrays over 4,096 bits to ``fakeram7_256x256``.
+``SYNTH_MEMORY_MAX_BITS`` is raised to 65,536 because FIFOs and skid buffers
+are meant as flops. Every single-port RAM goes through ``snr_ram_sp``, which
+maps arrays over 4,096 bits to ``fakeram7_256x256``.
+
+Shared modules
+--------------
+
+The slang front end elaborates every instance into a module of its own
+(``snr_pe$snr_npu_top.u_gemm.u_array.g_pe_row[0].g_pe_col[0].u_pe``). The
+flow's hierarchical synthesis kept each of them, so ABC mapped the 64 PEs of
+the small build one by one at about 8.5 s each, and the 1,024 PEs of the
+large build would have taken hours. ``syn/share_modules.tcl`` runs right
+after the design is read. It numbers the private names of every module alike
+and points all instances with identical bodies at one module, which then
+takes the source name (``snr_pe``, or ``snr_fifo_v3`` where a module has
+several parameterizations). It merges 182 instance modules of the small
+build into 73 shared ones and 1,275 of the large build into 72. The read
+step with the merge takes 7 s for the small build and 45 s for the large
+one.
+
+The replicated datapath modules (``SNR_KEEP_MODULES``: PE, requantizer,
+column accumulator, vector lane and its multiplier, optimizer lane and its
+multiplier, bank controller) stay as hierarchy whatever their size, and the
+rest is kept above about 5,000 gates as before. The netlist is therefore
+hierarchical with one copy of each shared module. OpenROAD and OpenSTA link
+it flat, so every path is still timed across module boundaries.
 
 Constraints
 -----------
@@ -64,174 +98,261 @@ output delay, min      -62.5 ps                   next stage's hold
 input drive            ``BUFx2_ASAP7_75t_R``
 =====================  =========================  ===========================
 
-The same budgets apply to a unit run, where the far side is another unit. A
-path through a unit from input to output keeps 40% of the cycle. A path
+Input delays count from the clock at the first register of the run
+(``set_input_delay -reference_pin``), because a unit's inputs come from flops
+on the same clock tree as its own. Before CTS that is the ideal clock edge.
+After CTS it follows the tree at each corner. Counted from the clock port,
+every flop that takes an input directly fails hold by the whole insertion
+delay, and the first layout of the command processor's context
+(``small.snr_cp_ctx``) stopped in CTS after 3,464 hold buffers with 2,595
+endpoints still at about -82 ps. Output delays count from the clock port.
+
+The same budgets apply to a module run, where the far side is another unit.
+A path through a module from input to output keeps 40% of the cycle. A path
 shared by two units gets 70% on each side, which is optimistic, so the
 top-level synthesis report, which times such paths whole, is the reference
 for them.
 
-The SDC has no timing exception. The synthesis report alone drops paths
-through the reset tree (``set_false_path -through`` the nets on
-asynchronous reset pins), because before placement the synchronized reset
-is one unbuffered net with about 12,000 loads and a delay of about 53 ns.
-Recovery, removal and the data paths that use the reset are timed in the
-routed check.
+The SDC has no timing exception. The synthesis timing scripts alone drop
+paths through the reset tree (``set_false_path -through`` the nets on
+asynchronous reset pins), because before placement the synchronized reset is
+one unbuffered net with thousands of loads and a delay of tens of
+nanoseconds. Recovery, removal and the data paths that use the reset are
+timed in the routed check.
 
 Synthesis
 ---------
 
-==================  ==========  ======  ============  ========  ========  =======
-run                 cells       macros  area (um2)    WNS (ps)  TNS (ps)  failing
-==================  ==========  ======  ============  ========  ========  =======
-``small``           1,262,576   42      285,849       +558.4    0         0
-``large.snr_spad``  338,046     256     757,392       +352.2    0         0
-==================  ==========  ======  ============  ========  ========  =======
+Both builds were synthesized from the tree of this branch as it stood on
+the day of the runs, before the register slices on the scratchpad request
+ports and the area work on the GEMM, vector unit and optimizer.
 
-Slack is at WC with ideal clocks and no wire load, after synthesis and before
-any buffering. Area counts the macros (2,793 um2 each). The small build has
-145,676 flops, of which 11,748 have a reset. The large scratchpad figures
-come from ``make synth-large.snr_spad``, which took 26 minutes.
+==========  ==========  =======  ======  ============  ========  ========  =======
+run         cells       flops    macros  area (um2)    WNS (ps)  TNS (ps)  failing
+==========  ==========  =======  ======  ============  ========  ========  =======
+``small``   1,299,208   155,325  42      290,022       +577.9    0         0
+``large``   4,931,007   493,515  290     1,453,882     +707.9    0         0
+==========  ==========  =======  ======  ============  ========  ========  =======
 
-The ``small`` figures were measured on a netlist that the flow's synthesis
-step produced from the same configuration on an earlier copy of the tree,
-and ``syn/synth_timing.tcl`` timed it under the constraints above. That is
-what ``make synth-small`` does in one target, and the synthesis step alone
-took 79 minutes on this machine, 63 of them in ABC.
+Slack is at WC with ideal clocks and no wire load, before any buffering.
+Area counts the macros (2,793 um2 each). Both rows come from
+``make synth-small`` and ``make synth-large``. Flow synthesis took 30 minutes
+for the small build (it took 79 minutes before the modules were shared) and
+43 minutes for the large one, 20 of them in ABC. Timing took 5 minutes
+(4.7 GB) for the small build and 10 minutes for the large one.
 
-The cells of the small build fall into the top-level units as follows.
+The large build linked flat needs about 17 GB in OpenSTA, going by the
+small build's 4.7 GB for 1.3 million cells. We stopped the flow's own
+database load at 5.6 GB after one minute, still growing, and OpenSTA alone
+at 7.8 GB after one minute. Neither fits beside
+other work on this machine. ``make synth-large`` therefore times the PE,
+requantizer, column accumulator, vector lane and bank controller alone
+(``SYNTH_MODELS.large``), writes a Liberty model of each, and times the top
+level with those models in place of the 1,024 + 32 + 32 + 16 + 16
+instances. The WNS above is the worse of the top level and the modules'
+own register-to-register paths:
 
-======================  =========  ==========================================
-instance                cells      largest parts
-======================  =========  ==========================================
-``u_vec``               336,000    14 multipliers (114,000), 4 lanes
-``u_gemm.u_array``      266,000    64 PEs (135,000), 8 requantizers, output
-                                   skid buffer (56,000)
-``u_opt``               224,000    16 multipliers (120,000), output FIFO
-``u_spad``              193,000    16 bank controllers (139,000), 32 macros
-``u_cp``                68,000
-``u_dma``               60,000
-``u_tvt``               52,000
-``u_gemm.u_stager``     46,000
-``u_gemm.u_ctl``        14,000
-top level               3,000      reset synchronizer and glue
-======================  =========  ==========================================
+===================  =======  ======  ====================
+module (large)       cells    flops   internal WNS (ps)
+===================  =======  ======  ====================
+``snr_pe``           2,247    135     +1,624.7
+``snr_requant``      7,264    411     +1,909.2
+``snr_gemm_acc``     5,910    1,537   +2,472.4
+``snr_vec_lane``     48,978   4,673   +1,658.2
+``snr_spad_bank``    19,566   1,661   +2,239.8
+===================  =======  ======  ====================
 
-The worst setup paths of the small build at WC, one per pair of start and end
-registers, are listed below.
+Cells and flops per unit, with generate indices folded (``g_lane[*]`` counts
+every lane), are listed below. They replace the table of the earlier small
+run, which counted the scratchpad at 193,000 cells and the other units within
+2% of these figures.
+
+========================  =========  =======  =========  =======
+unit                      small               large
+------------------------  ------------------  ------------------
+\                         cells      flops    cells      flops
+========================  =========  =======  =========  =======
+``u_vec``                 337,283    39,092   957,261    100,958
+``u_vec/g_lane[*]``       196,476    18,692   783,648    74,784
+``u_gemm/u_array``        268,782    26,700   2,977,349  273,738
+``u_gemm/u_stager``       46,066     7,425    205,325    36,615
+``u_gemm/u_ctl``          14,302     1,174    13,366     1,158
+``u_opt``                 224,354    21,987   224,271    21,987
+``u_opt/g_lane[*]``       150,988    8,448    150,988    8,448
+``u_spad``                220,536    29,558   366,750    29,670
+``u_spad/g_bank[*]``      166,896    26,480   313,056    26,592
+``u_cp``                  71,134     11,790   70,752     11,790
+``u_dma``                 61,456     9,579    60,775     9,579
+``u_tvt``                 52,601     8,018    52,601     8,018
+top level                 2,694      2        2,557      2
+========================  =========  =======  =========  =======
+
+The worst setup paths at WC, one per pair of start and end signals:
 
 ==========  =====================================================================
-slack (ps)  start and end registers
+slack (ps)  small build
 ==========  =====================================================================
-+558        ``u_opt/rd_operand_q`` to ``u_opt/rd_group_q``
-+859        ``u_opt/rd_operand_q`` to ``u_gemm.u_stager/u_walk_b.kbyte_q``
-+902        ``u_opt/rd_operand_q`` to ``u_gemm.u_stager/u_walk_b.tiles_left_q``
-+920        ``u_opt/rd_operand_q`` to ``u_opt/rd_left_q``
-+992        ``u_opt/rd_operand_q`` to ``u_gemm.u_stager/u_walk_a.kbyte_q``
-+993        ``u_opt/rd_operand_q`` to ``u_gemm.u_stager/u_walk_a.obyte_q``
-+994        ``u_opt/rd_operand_q`` to ``u_gemm.u_stager/u_walk_a.tm_q``
-+996        ``u_opt/rd_operand_q`` to ``u_gemm.u_stager/u_walk_a.kstep_q``
-+1,002      ``u_opt/rd_operand_q`` to ``u_gemm.u_stager/u_walk_a.kstep_base_q``
-+1,010      ``u_opt/rd_operand_q`` to ``u_gemm.u_stager/u_walk_a.tiles_left_q``
++577.9      ``u_opt/rd_operand_q`` to ``u_opt/rd_group_q``
++922.5      ``u_opt/rd_operand_q`` to ``u_gemm.u_stager/u_walk_a.kbyte_q``
++1,049.7    ``u_opt/rd_operand_q`` to ``u_vec.u_rd/u_walk.chunk``
++1,057.7    ``u_opt/rd_operand_q`` to ``u_gemm.u_stager/u_walk_b.tn_q``
++1,059.5    ``u_opt/rd_operand_q`` to ``u_gemm.u_stager/u_walk_a.tm_q``
 ==========  =====================================================================
 
-All ten start at the optimizer's read operand select and cross the
-scratchpad arbiter combinationally. The optimizer's read line address is
-added in a ripple carry chain, hashed to a bank in ``u_spad``, and
-arbitrated against the other requesters. The resulting ready then comes back
-to the optimizer, where ``rd_group_q`` and ``rd_left_q`` step in a second
-ripple chain, and to the stager, whose address walkers (``u_walk_a``,
-``u_walk_b``) advance on their own ready. The worst uses 2.48 ns of 3.08 ns
-with no wire delay. The optimizer, the stager and the 16 banks are far apart
-in a layout, so these are the paths we expect to fail first after placement.
-A register slice on each scratchpad request port would cut them.
+==========  =====================================================================
+slack (ps)  large build
+==========  =====================================================================
++707.9      ``u_opt/op_line_q`` to ``u_opt/rd_group_q``
++726.3      ``u_opt/op_line_q`` to ``u_gemm.u_stager/u_walk_b.kstep_q``
++789.9      ``u_opt/op_line_q`` to ``u_gemm.u_stager/u_walk_b.kbyte_q``
++824.5      ``u_opt/op_line_q`` to ``u_vec.u_rd/u_walk.chunk``
++824.8      ``u_opt/op_line_q`` to ``u_gemm.u_stager/u_walk_a.kbyte_q``
+==========  =====================================================================
 
-Large build
------------
-
-The large build was not synthesized whole. ABC maps each kept module on one
-core, and the small build's 64 PEs alone took about 8.5 s each. The large
-array has 1,024 of them (about 2.4 hours) besides four times the vector lanes
-and 32 requantizers, so the whole large build needs several hours, well past
-the hour this machine allows. The large array (``snr_gemm`` at ``ARRAY=32``)
-is mostly those PEs, so it cannot finish on its own within the hour either,
-and it was not run.
-
-The large scratchpad (``make synth-large.snr_spad``) meets timing at WC with
-352 ps to spare. Its worst paths run from a request port to the ready of
-another port (``port_spad_req`` to ``spad_port_req_ready``), because ready
-depends on every requester's line address through the bank hash and the
-arbiter in the same cycle. That input-to-output path has 40% of the cycle
-under the unit budgets. Inside the scratchpad the worst paths end in the
-bank controllers (``g_bank[*].u_bank/acc_row_q``, ``acc_data_q``,
-``acc_full_q`` and ``u_arb.mask_q``) with about 1.31 ns to spare.
+In both builds the worst paths start at the optimizer's read operand and
+cross the scratchpad arbiter combinationally: the read line address is
+added, hashed to a bank in ``u_spad`` and arbitrated, and the resulting ready
+comes back to the optimizer's ``rd_group_q`` and to the address walkers of
+the stager and the vector unit, which advance on their own ready. These
+paths run between units that are far apart in a layout. A register slice on
+every scratchpad request port cuts them. It is being added to the RTL and
+was not in these runs.
 
 Layout
 ------
 
-The small build is 1.26 million cells, far over the 40,000 cells that lay
-out in about an hour, and every top-level unit is over 40,000 cells too, so
-``make pnr`` works unit by unit from one configuration and SDC. Its default
-list (``PNR_UNITS``) holds the seven top-level units of the small build.
-None of those was laid out here, because each would take several hours. The
-runs below use the same targets on smaller modules of the small build.
+``make pnr`` lays out the design module by module from the one
+configuration and SDC, because the small build is 1.3 million cells and
+every top-level unit is over 40,000. ``PNR_RUNS`` in the Makefile is the
+run list. It starts with the modules least likely to change and ends with
+the parents, which are over 40,000 cells even at reduced sizes.
 
-========================  ===========  ==========  ==========
-check                     DMA op unit  arbiter     limit
-========================  ===========  ==========  ==========
-cells after layout        16,904       75
-unrouted nets             0            0           0
-router DRC violations     0            0           0
-setup WNS, WC (ps)        +544.5       +1,006.9    0
-setup TNS, WC (ps)        0            0           0
-hold WNS, WC (ps)         +38.2        +0.3        0
-hold TNS, WC (ps)         0            0           0
-setup WNS, BC (ps)        +1,010.9     +1,108.9    0
-setup TNS, BC (ps)        0            0           0
-hold WNS, BC (ps)         +29.8        +23.8       0
-hold TNS, BC (ps)         0            0           0
-========================  ===========  ==========  ==========
+=============================  ===================  =======================================
+run                            size                 modules inside
+=============================  ===================  =======================================
+``small.snr_reset_sync``                            ``snr_reset_sync``
+``small.snr_fifo``             default (2 x 8)      ``snr_fifo``
+``small.snr_rr_arb``           default (4)          ``snr_rr_arb``
+``small.snr_ram_sp``           default (256 x 32)   ``snr_ram_sp`` with one macro
+``small.snr_cp_ctl``                                ``snr_cp_ctl``
+``small.snr_cp_stats``                              ``snr_cp_stats``
+``small.snr_cp_ring``                               ``snr_cp_ring``
+``small.snr_cp_fetch``                              ``snr_cp_fetch``, ``snr_fifo``
+``small.snr_cp_job``           training class       ``snr_cp_job``
+``small.snr_dma_ctl``                               ``snr_dma_ctl``
+``small.snr_dma_agen``                              ``snr_dma_agen``
+``small.snr_cp_regs``                               ``snr_cp_regs``
+``small.snr_cp_ctx``           training class       ``snr_cp_ctx``, ``snr_fifo``
+``small.snr_cp_seq``                                ``snr_cp_seq``
+``small.snr_tvt_scan``                              ``snr_tvt_scan``
+``small.snr_dma_op``                                ``snr_dma_op``
+``small.snr_dma_rd``                                ``snr_dma_rd``, ``snr_fifo``
+``small.snr_dma_wr``                                ``snr_dma_wr``, ``snr_fifo``
+``small.snr_spad_bank``        small bank           ``snr_spad_bank``, ``snr_ram_sp``,
+                                                    ``snr_rr_arb``
+``small.snr_pe``                                    ``snr_pe``
+``small.snr_gemm_acc``         ARRAY = 8            ``snr_gemm_acc``
+``small.snr_requant``                               ``snr_requant``
+``small.snr_gemm_walk``        ARRAY = 8            ``snr_gemm_walk``
+``small.snr_gemm_fetch``       ARRAY = 8            ``snr_gemm_fetch``, ``snr_fifo``
+``small.snr_gemm_slot``        ARRAY = 8            ``snr_gemm_slot``
+``small.snr_corner_turn``      default (8)          ``snr_corner_turn``, ``snr_fifo``
+``small.snr_gemm_out``         ARRAY = 8            ``snr_gemm_out``, ``snr_fifo``
+``small.snr_gemm_ctl``         ARRAY = 8            ``snr_gemm_ctl``
+``small.snr_opt_mul``                               ``snr_opt_mul``
+``small.snr_opt_out``                               ``snr_opt_out``, ``snr_fifo``
+``small.snr_vec_mul``          default (32 x 32)    ``snr_vec_mul``
+``small.snr_vec_tidx``                              ``snr_vec_tidx``
+``small.snr_vec_walk``         4 lanes              ``snr_vec_walk``
+``small.snr_vec_red``          4 lanes              ``snr_vec_red``
+``small.snr_vec_rd``           4 lanes              ``snr_vec_rd``, ``snr_vec_walk``,
+                                                    ``snr_fifo``
+``small.snr_vec_wasm``         4 lanes              ``snr_vec_wasm``, ``snr_fifo``,
+                                                    ``snr_rr_arb``
+``small.snr_vec_seq``          4 lanes              ``snr_vec_seq``, ``snr_vec_walk``
+``small.snr_vec_tables``                            ``snr_vec_tables``, ``snr_ram_sp``
+``small.snr_vec_norm``                              ``snr_vec_norm``, ``snr_vec_mul``,
+                                                    ``snr_vec_tidx``
+``small.snr_vec_ctrl``                              ``snr_vec_ctrl``
+``small.snr_stager``           ARRAY = 8            ``snr_stager`` and its parts
+``small.snr_gemm.a2``          ARRAY = 2            the whole GEMM
+``small.snr_opt_lane``                              ``snr_opt_lane``, ``snr_opt_mul``
+``small.snr_vec_lane``                              ``snr_vec_lane``, ``snr_vec_mul``,
+                                                    ``snr_vec_tidx``, ``snr_ram_sp``
+``small.snr_dma``                                   the whole DMA
+``small.snr_tvt``                                   the whole version table
+``small.snr_cp``                                    the whole command processor
+``small.snr_spad.s16k``        SPAD_BYTES = 16 KiB  the whole scratchpad
+``small.snr_opt``                                   the whole optimizer
+``small.snr_vec.l1``           VEC_LANES = 1        the whole vector unit
+=============================  ===================  =======================================
 
-The two runs are ``make pnr-small.snr_dma_op`` and
-``make pnr-small.snr_rr_arb``, and both pass. The DMA operation unit took 56
-minutes on four cores, 34 of them in detailed routing, which cleared 3,436
-violations in four passes after the first on a core of 4,500 um2 at 44%
-utilization. The round-robin arbiter run is a short check of the targets
-themselves.
+The top module ``snr_npu_top`` itself (about 2,700 cells of glue between the
+units) lies in no run. The parents at the end of the list are each over
+40,000 cells, most of them far over, and none of them was started.
 
-Gate-level reset check
-----------------------
+Each routed run must reach every net routed, no router DRC violation and no
+negative setup or hold slack at WC and BC. The runs that finished are below.
+Slack is in ps, and cells are counted after layout without fillers.
 
-``make gate`` simulates the small build's synthesized netlist in Icarus with
-the platform's RVT cell models and the project's own behavioural model of
-``fakeram7_256x256`` (both in ``dv/gate``). Every register starts at X. The
-testbench holds ``rst_n`` low for 8 cycles with all AXI inputs idle, checks
-from the third cycle that every control output (the AXI valids and readies,
-``irq``) is known and low, then releases reset and checks for 64 cycles
-that they stay known, with the valids and ``irq`` low.
+=========================  =======  =====  ========  ========  ========  ========  =======
+run                        cells    DRC    setup WC  hold WC   setup BC  hold BC   result
+=========================  =======  =====  ========  ========  ========  ========  =======
+PNR_RESULTS
+=========================  =======  =====  ========  ========  ========  ========  =======
 
-==========================  ===========================================
-figure                      result
-==========================  ===========================================
-control outputs in reset    all 11 known and low
-after reset                 all known, ``awready``, ``wready`` and
-                            ``arready`` high, the rest low
-Icarus compile              6.5 minutes, 13.4 GB
-simulation                  4.7 minutes, 4.8 GB
-==========================  ===========================================
+Every figure comes from ``make pnr-<run>`` with four cores. Unrouted nets
+and total negative slack were zero in every run that finished.
 
-The netlist was the one the small synthesis figures come from, so the
-compile and run were the target's own two commands on that netlist rather
-than ``make gate``, which takes the netlist of ``make synth-small``. The
-compile needs about 13.4 GB, so the check must not share the machine with a
-layout.
+Gate-level checks
+-----------------
+
+Both checks take the small build's netlist from ``make synth-small``. It
+keeps the shared modules as hierarchy, so one copy of ``snr_pe`` serves the
+64 instances.
+
+``make gate-reset`` simulates the netlist in Icarus with the platform's RVT
+cell models and the project's own behavioural model of ``fakeram7_256x256``
+(``dv/gate``). Every register starts at X. The testbench holds ``rst_n`` low
+for 8 cycles with all AXI inputs idle, checks from the third cycle that
+every control output (the AXI valids and readies, ``irq``) is known and low,
+then releases reset and checks for 64 cycles that they stay known, with the
+valids and ``irq`` low.
+
+``make gate-test`` builds the C++ harness of ``dv/tb`` around a simulation
+netlist and runs one top-level test against the reference model
+(``GATE_TEST``, by default ``e2e_train_infer``, which runs an inference job,
+a training step with GEMM, vector and optimizer ops and a commit, and a
+second inference job on the new version). Yosys writes the simulation
+netlist (``dv/gate/sim_netlist.tcl``): it reads the ASAP7 Liberty files,
+replaces every cell by the logic of its Liberty function and flattens the
+cells into the design modules that use them, keeping the design's own
+hierarchy. The RAM macro stays a black box for the project's model. Flops
+start from random values, as in the RTL tests.
+
+Neither check ran on this netlist. The Verilator build of the simulation
+netlist (97 MB, from 6.5 GB of yosys) was killed by the kernel at 7.5 GB
+when compiled in one piece, beside three layouts and other builds. Compiled
+unit by unit (``dv/gate/snr_gate.vlt``, ``--hierarchical``), its first pass
+reached 6 GB with no memory left on the machine, and we stopped it. The
+Icarus reset check needed 13.4 GB on the earlier flat netlist and must not
+share the machine with a layout, which it would have had to today. The reset
+check last passed on the netlist of the earlier small run (all 11 control
+outputs known and low in reset, and known after it).
 
 What was not run
 ----------------
 
+* ``make synth-small`` ran end to end, synthesis and timing, with the
+  flow's database for timing. We then moved the timing to OpenSTA and ran
+  the target's new timing commands on the same netlist, which gave the same
+  cell count and slack. The target was not run again from a clean folder.
+* ``make synth-large`` ran its synthesis, and we stopped its database load
+  for memory. The models and the top-level timing ran with the target's
+  current commands on that netlist. The target was not run again from a
+  clean folder, and the large build has not been timed flat.
 * ``make synth`` and ``make pnr`` as whole targets.
-* ``make synth-small`` end to end. The small figures come from the flow's
-  synthesis step and the timing script run separately, as described above.
-* Synthesis of the large build whole and of the large array alone.
-* Layout of any top-level unit, and so of the small build.
-* ``make gate`` itself (see above).
-* A top-level functional test on the synthesized netlist.
+* Most layout runs of ``PNR_RUNS``, every parent run, and so no layout of a
+  top-level unit or of the top. The table above lists what finished.
+* ``make gate``, both checks (see above).
+* Hold and the routed checks of the large build, which has no layout run.
