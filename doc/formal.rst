@@ -29,13 +29,15 @@ same list runs alone with
    make -C dv/formal run BUILD_DIR=$PWD/build/formal
 
 Work folders and logs go to ``BUILD_DIR/work``. Each task has a time limit in
-its ``.sby`` file (10 to 30 minutes).
+its ``.sby`` file (10 to 40 minutes).
 
 Proofs
 ------
 
 Run times were measured on the shared 8-core build machine with two proofs at
-a time. The whole list takes about 7 minutes.
+a time. The whole list took about 7 minutes before the scratchpad got its
+request slices. The spad times in the table were taken afterwards, with the
+machine's load average above 40, and are the longest of the list.
 
 .. list-table::
    :header-rows: 1
@@ -57,15 +59,15 @@ a time. The whole list takes about 7 minutes.
      - unbounded
      - 1 s each
    * - ``spad.ctl_prove``
-     - ``snr_spad``, 2 KiB (16 banks of 2 rows), all 10 ports
+     - ``snr_spad``, 2 KiB (16 banks of 2 rows), all 10 ports and slices
      - smtbmc, yices
      - unbounded, k-induction at depth 6
-     - 0.5 to 1.5 min
+     - 12 min
    * - ``spad.b0_prove``, ``b63_prove``
      - as above, watched byte 0 and byte 63
      - smtbmc, yices
      - unbounded, k-induction at depth 6
-     - 2.5 to 3 min each
+     - 22 min (``b0``), 17 min (``b63``)
    * - ``tvt.prove``
      - ``snr_tvt``, full 64-entry table
      - smtbmc, bitwuzla
@@ -255,8 +257,11 @@ some rows only.
 
 A k-induction proof checks its base case only to its induction depth, so a
 fault that needs a long run to show leaves that proof undecided instead of
-giving a counterexample. Such faults are also run against a bounded task
-that reaches them: ``tvt.small_bmc`` (the 8-entry table, depth 20) and
+giving a counterexample. The three scratchpad faults marked undecided show
+only on a read answered after the base case depth of 6, since the request
+slice added a cycle to every read. No bounded spad task reaches them yet.
+The other faults of that kind are also run against a bounded task that
+reaches them: ``tvt.small_bmc`` (the 8-entry table, depth 20) and
 ``cp.bmc`` (depth 24). Neither is part of ``make formal``. The whole target
 takes about 50 minutes, most of it in ``tvt.small_bmc``.
 
@@ -287,22 +292,22 @@ takes about 50 minutes, most of it in ``tvt.small_bmc``.
      - counterexample, step 2
    * - ``spad.ctl_prove``
      - read data returned to the next port
-     - counterexample, step 5
+     - undecided
    * - ``spad.b0_prove``
      - merge takes the old byte where the mask is set
-     - counterexample, step 4
+     - undecided
    * - ``spad.b63_prove``
      - merge mask reversed
-     - counterexample, step 4
+     - undecided
    * - ``spad.b0_prove``
      - bank row taken from the wrong line bits
-     - counterexample, step 2
+     - counterexample, step 4
    * - ``spad.ctl_prove``
      - slice ready computed from the old count, so a full slice takes one more
-     - PLANTED_11
+     - counterexample, step 4
    * - ``spad.b0_prove``
      - slice head reloaded from the port instead of the second entry
-     - PLANTED_12
+     - counterexample, step 5
    * - ``tvt.prove``
      - training write resolves to the committed region
      - undecided

@@ -386,7 +386,17 @@ listed in ``dv/coverage/cover_points.txt`` under the random top-level test.
 * ``c_busy_<unit>_<unit>``, one for each of the 6 pairs of DMA, GEMM,
   vector unit and optimizer: both units are busy in the same cycle.
 
-A pair that no test reaches fails ``make coverage`` until a test does.
+A pair that no test reaches fails ``make coverage`` until a test does. The
+small-build top-level tests of today (43 tests, seed 1, run with the
+coverage flags of ``scripts/coverage.sh``) reach 29 of the 51. The 22 left
+are the GEMM and vector unit each busy together with the optimizer, and the
+bank conflicts of the pairs ``arr_w``-``cp_r``, ``arr_w``-``dma_r``,
+``arr_w``-``opt_r``, ``arr_w``-``opt_w``, ``dma_r``-``dma_w``,
+``dma_w``-``cp_r``, ``opt_r``-``cp_r``, ``opt_r``-``dma_w``,
+``opt_w``-``cp_r``, ``opt_w``-``dma_w``, ``stg_a``-``cp_r``,
+``stg_a``-``opt_r``, ``stg_a``-``opt_w``, ``stg_b``-``cp_r``,
+``stg_b``-``opt_r``, ``stg_b``-``opt_w``, ``vec_r``-``opt_r``,
+``vec_r``-``opt_w``, ``vec_w``-``opt_r`` and ``vec_w``-``opt_w``.
 
 Measured results
 ----------------
