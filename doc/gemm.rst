@@ -492,14 +492,15 @@ Measured results
 
 Utilization is ``M x N x K / (ARRAY^2 x cycles)`` from the accept to the
 response, on 512 x 512 x 512 in the large build with no other scratchpad
-traffic, seed 1:
+traffic, seed 1, from ``make -C dv/unit/gemm perf`` after the skid and
+enable changes (before them the figures were the same within 0.1%):
 
 ==========  ======  =====  ======  ===========  ============
 mode        A       B      C       spad model   ``snr_spad``
 ==========  ======  =====  ======  ===========  ============
-A x B       INT16   INT8   INT16   95.9%        95.8%
+A x B       INT16   INT8   INT16   95.9%        95.9%
 A x B^T     INT16   INT8   INT16   95.8%        95.8%
-A^T x B     INT16   INT16  INT32   99.5%        99.6%
+A^T x B     INT16   INT16  INT32   99.5%        99.5%
 ==========  ======  =====  ======  ===========  ============
 
 The target is 85% in each mode. The loss against the ideal 131,072 cycles
@@ -507,25 +508,26 @@ is the fill step, the pipeline latency of the last tile, and bank conflicts
 between the two operand streams and the result stream.
 
 INT32 output rate for short K, A^T x B with M = N = 16 ARRAY and INT16
-operands, from ``make -C dv/unit/gemm perf`` with the scratchpad model at
-seed 1, before and after the skid buffer was sized for the credit loop:
+operands, from ``make -C dv/unit/gemm perf`` (and the same run of the small
+build) with the scratchpad model at seed 1, before and after the skid
+buffer was sized for the credit loop:
 
-=============  ==============  ==============
-K              small, before   small, after
-=============  ==============  ==============
-ARRAY          56.0%           83.5%
-2 x ARRAY      92.4%           91.4%
-3 x ARRAY      93.5%           93.8%
-4 x ARRAY      95.5%           95.8%
-6 x ARRAY      96.8%           96.6%
-=============  ==============  ==============
+=============  ==============  ==============  ==============  ==============
+K              small, before   small, after    large, before   large, after
+=============  ==============  ==============  ==============  ==============
+ARRAY          56.0%           83.5%           41.1%           46.8%
+2 x ARRAY      92.4%           91.4%           72.6%           96.8%
+3 x ARRAY      93.5%           93.8%           92.6%           97.4%
+4 x ARRAY      95.5%           95.8%           98.5%           98.3%
+6 x ARRAY      96.8%           96.6%           99.0%           98.8%
+=============  ==============  ==============  ==============  ==============
 
-The large build measured 72.6% at K = 2 x ARRAY (64) and 98.5% at
-4 x ARRAY with the old buffer. With the new one the large build has not
-been measured yet. At K = ARRAY an INT32 row of the large build needs two
-lines a cycle, so half rate is the ceiling there.
+INT32 output now runs at full rate from K = 2 x ARRAY in both builds. At
+K = ARRAY an INT32 row of the large build needs two lines a cycle against
+one write port, so half rate is the ceiling there.
 
 The top-level test ``util_atb_k2a`` (``make test``, small build, seed 1)
-measured 91.1% at 128 x 128 x 16, and ``util_atb_k64`` (``make perf``) is
-its large-build counterpart at 512 x 512 x 64. The 512 x 512 x 512 figures
-above are from the tree before this change.
+measured 91.1% at 128 x 128 x 16. Its large-build counterpart
+``util_atb_k64`` (512 x 512 x 64) is in ``make perf``, which has not been
+run on this tree, so the 512 x 512 x 512 figures above are those of the
+unit testbench.
