@@ -850,15 +850,16 @@ struct Suite {
     VecOp op;
     op.fn = SMAX_FWD;
     op.flags = FLAG_CAUSAL;
-    op.rows = 24;
+    // Enough rows that every stop below lands inside the op in both builds.
+    op.rows = 64;
     op.cols = 40;
     op.c1 = 4;
     op.r[0] = {400, 2, 1, 10};
-    op.r[3] = {500, 2, 1, 14};
+    op.r[3] = {600, 2, 1, 14};
     b->fill_ref(op.r[0], op.rows, op.cols, false, 1);
     VecOp inf = op;
-    inf.r[0].line = 600;
-    inf.r[3].line = 700;
+    inf.r[0].line = 800;
+    inf.r[3].line = 1000;
     b->fill_ref(inf.r[0], inf.rows, inf.cols, false, 1);
     for (int round = 0; round < 6; round++) {
       OpRun got = b->run(op, 0, 0, 0, 150 + 40 * round, "softmax before stop");
