@@ -556,7 +556,76 @@ seeds 1 to N on the small build, then every known-failure test whose name
 ends in ``_s<seed>`` at that seed, prints the summed cover points and a line
 per test with its failing seeds, and fails if any run failed.
 
-SOAK_RESULTS_PLACEHOLDER
+Soak results
+~~~~~~~~~~~~
+
+One ``make soak SEEDS=10`` run on the small build gave the results below.
+The known-failure group held no test with a seed in its name, so only the
+four listed tests ran. The small-group tests also pass at seed 1 in
+``make -C dv/tb run``.
+
+=================  ====  ======  =================
+test               runs  failed  failing seeds
+=================  ====  ======  =================
+``rand_programs``  10    0
+``rand_aborts``    10    0
+``rand_faults``    10    0
+``rand_scenario``  10    4       2, 6, 7, 9
+=================  ====  ======  =================
+
+Every failure is the command processor's bound assertion
+``a_drained_at_end`` of the training context, within a few cycles of an
+abort written while ``STATE`` showed training preempted and 8 to 16 read
+bursts were open. In an earlier soak of 15 seeds the inference context's
+assertion fired in the same way at 3 seeds. The directed tests that abort
+while a long GEMM tile or a slow training load is stopping
+(``abort_stopping_gemm``, ``abort_stopping_dma``) pass, so the trigger is
+narrower than that, and it is not known from the ports. ``rand_scenario``
+stays in the known-failure group until the fault is fixed.
+
+The cover points of that run, summed over its 40 runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - cover point
+     - count
+   * - ops of every kind (fewest: ``vec_mse``)
+     - 268 or more
+   * - ops free to overlap an earlier op of another unit
+     - 39,665
+   * - inference doorbell with DMA, GEMM, vector, optimizer busy in training
+     - 142, 38, 85, 12
+   * - inference doorbell with no unit busy
+     - 70
+   * - doorbell while training preempted
+     - 425
+   * - inference ring wrap while training preempted
+     - 364
+   * - abort with training running (DMA, GEMM, vector, optimizer busy)
+     - 85 (60, 6, 19, 1)
+   * - abort with training preempted
+     - 26
+   * - abort with no training job
+     - 5
+   * - configuration write near a training start, taken and not taken
+     - 23, 1
+   * - write error reported at the store
+     - 68
+   * - reset with reads open
+     - 11 of 30
+   * - training committed, discarded, done, aborted, error
+     - 141, 87, 76, 100, 52
+
+Three points stayed at zero: an abort and an inference doorbell during a
+commit, and an inference job pinning a step that committed while it was
+fetched. ``COMMIT`` issues only after every earlier store has its last write
+response, so its drain and flip last a few cycles, shorter than one
+``STATE`` poll. The directed ``abort_commit_sweep``,
+``protocol_infer_at_commit`` and ``latency_commit`` cover those cycles. A
+write error was never reported at the ``END`` or ``COMMIT`` that follows
+its store.
 
 Measured results
 ----------------
