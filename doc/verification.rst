@@ -541,6 +541,12 @@ Tests
        GEMM tile or a slow training load is still stopping and the
        inference job's reads are held.
      - abort while a unit stops
+   * - ``abort_preempted_at_start``
+     - small
+     - A training job starts while a slow inference job runs and is
+       aborted before its first op issues, with its preload and the
+       inference reads held.
+     - abort of a job preempted from its start
 
 The random tests print their cover points as ``cover`` lines, and
 ``make soak`` adds them up over all runs. The points are what the testbench
@@ -579,8 +585,9 @@ abort written while ``STATE`` showed training preempted and 8 to 16 read
 bursts were open. In an earlier soak of 15 seeds the inference context's
 assertion fired in the same way at 3 seeds. The directed tests that abort
 while a long GEMM tile or a slow training load is stopping
-(``abort_stopping_gemm``, ``abort_stopping_dma``) pass, so the trigger is
-narrower than that, and it is not known from the ports. ``rand_scenario``
+(``abort_stopping_gemm``, ``abort_stopping_dma``) and the one that aborts a
+job preempted from its start (``abort_preempted_at_start``) pass, so the
+trigger is narrower than that, and it is not known from the ports. ``rand_scenario``
 stays in the known-failure group until the fault is fixed.
 
 The cover points of that run, summed over its 40 runs:

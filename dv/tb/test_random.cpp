@@ -868,6 +868,43 @@ SNR_TEST(config_at_start_sweep, kGroupSmall, 20000000) {
   h.expect(first_missed == last_taken + 1, "no cycle between the last write taken and the first missed");
 }
 
+// A training job that starts while an inference job runs is preempted
+// before its first op issues; the abort lands while its preload and the
+// inference reads are open.
+SNR_TEST(abort_preempted_at_start, kGroupSmall, 8000000) {
+  const Layout layout = common_setup(h);
+  StepOptions options;
+  load_step_data(h, options);
+  const StepPlan plan = build_step(h, layout, options);
+  const uint64_t slow = kScratch0 + 0x70000;
+  h.mem_load(slow, random_bytes(h.rng, 0x4000));
+  h.env.mem.add_delay(slow, slow + 0x4000, 1500, 0);
+  h.env.mem.add_delay(kTrainImage, kTrainImage + 0x8000, 400, 0);
+  Program infer;
+  infer.load(0, kEntryIn, 0x70000, 1024, 1024, 16, layout.infer_data, 16);
+  infer.store(SNR_WAIT_DMA, kEntryOut, 0x30000, 1024, 1024, 16, layout.infer_data, 16);
+  infer.end();
+
+  const uint64_t job = submit_program(h, SNR_CLASS_INFER, infer, layout.infer_prog, kInferImage);
+  h.env.wait_until([&] { return h.env.mem.reads_outstanding() >= 8; }, 200000, "the slow inference load");
+  const uint64_t step = submit_program(h, SNR_CLASS_TRAIN, plan.program, layout.train_prog, kTrainImage);
+  h.env.wait_until([&] { return (h.reg_read(SNR_REG_STATE) & SNR_STATE_TRAIN_PREEMPTED) != 0; }, 200000,
+                   "training preempted at its start");
+  h.note(std::to_string(h.env.mem.reads_outstanding()) + " read bursts open when the abort is written");
+  h.env.access(true, SNR_REG_ABORT, SNR_ABORT_REQUEST);
+  h.wait_jobs(2000000);
+
+  h.model.start_job(snr::CLS_INFER);
+  h.model.start_job(snr::CLS_TRAIN);
+  h.model.run_job(snr::CLS_INFER);
+  h.model.request_abort(snr::AbortTiming::kBeforeFlip, 0);
+  h.model.run_job(snr::CLS_TRAIN);
+  h.expect_status(step, SNR_OUTCOME_ABORTED, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "aborted training job");
+  h.expect_status(job, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "inference job");
+  h.expect_eq(h.reg_read(SNR_REG_TT_COMMITTED_LO), 0, "committed bits after the abort");
+  h.finish(false);
+}
+
 SNR_TEST(abort_stopping_gemm, kGroupSmall, 8000000) { abort_while_stopping(h, false); }
 SNR_TEST(abort_stopping_dma, kGroupSmall, 8000000) { abort_while_stopping(h, true); }
 
