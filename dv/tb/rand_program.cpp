@@ -178,7 +178,7 @@ int RandProgramGen::operand(unsigned rows, unsigned cols, bool gemm_operand, con
   std::vector<LineSpan> avoid;
   for (int e : exclude)
     if (e >= 0) avoid.push_back(span_of(pool_[e]));
-  return load_new(rows, cols, fmt, gemm_operand, avoid);
+  return load_new(rows, cols, fmt, avoid);
 }
 
 // OP LINES
@@ -211,8 +211,7 @@ uint64_t RandProgramGen::input_bytes(const std::vector<uint8_t>& bytes, uint64_t
 
 // DMA
 
-int RandProgramGen::load_new(unsigned rows, unsigned cols, unsigned fmt, bool gemm_operand,
-                             const std::vector<LineSpan>& avoid) {
+int RandProgramGen::load_new(unsigned rows, unsigned cols, unsigned fmt, const std::vector<LineSpan>& avoid) {
   const unsigned size = fmt_bytes(fmt);
   const uint32_t row_bytes = cols * size;
   const unsigned lines = row_lines(cols, fmt);
@@ -233,7 +232,6 @@ int RandProgramGen::load_new(unsigned rows, unsigned cols, unsigned fmt, bool ge
       put_elem(bytes, size_t{r} * mem_pitch + c * size, fmt, v);
     }
   }
-  (void)gemm_operand;
   const uint64_t at = input_bytes(bytes, 16);
 
   DmaArgs args;
@@ -567,7 +565,7 @@ void RandProgramGen::opt() {
       index = load_versioned(count, versioned, avoid);
       if (index >= 0) return index;
     }
-    return load_new(1, count, SNR_FMT_INT32, false, avoid);
+    return load_new(1, count, SNR_FMT_INT32, avoid);
   };
   OptArgs o;
   o.count = count;
@@ -857,7 +855,7 @@ RandJob RandProgramGen::generate(const RandJobConfig& config) {
     compact();
     const unsigned roll = pick(0, 99);
     if (roll < 12) {
-      load_new(dim(12), dim(64), pick(0, 2), false, {});
+      load_new(dim(12), dim(64), pick(0, 2), {});
     } else if (roll < 18) {
       load_versioned();
     } else if (roll < 26) {

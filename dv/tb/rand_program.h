@@ -149,7 +149,7 @@ class RandProgramGen {
   static LineSpan span_of(const Tensor& t);
 
   // op builders, each returns the tensor it wrote or -1
-  int load_new(unsigned rows, unsigned cols, unsigned fmt, bool gemm_operand, const std::vector<LineSpan>& avoid);
+  int load_new(unsigned rows, unsigned cols, unsigned fmt, const std::vector<LineSpan>& avoid);
   int load_versioned(unsigned flat_count = 0, unsigned entry = 0, const std::vector<LineSpan>& avoid = {});
   void store(unsigned index, bool whole);
   void store_versioned(unsigned index, unsigned entry);
