@@ -298,11 +298,35 @@ Slack is in ps, and cells are counted after layout without fillers.
 =========================  =======  =====  ========  ========  ========  ========  =======
 run                        cells    DRC    setup WC  hold WC   setup BC  hold BC   result
 =========================  =======  =====  ========  ========  ========  ========  =======
-PNR_RESULTS
+``small.snr_reset_sync``   42       0      +1,958.5  +43.9     +2,054.1  +6.2      pass
+``small.snr_fifo``         169      0      +1,787.1  +31.3     +1,980.1  +30.0     pass
+``small.snr_rr_arb``       76       0      +963.9    +45.8     +1,090.7  +23.0     pass
+``small.snr_cp_ring``      1,164    0      +991.5    +60.8     +1,606.4  +35.6     pass
+``small.snr_cp_stats``     5,674    0      +1,452.5  +44.0     +1,792.0  +29.7     pass
+``small.snr_cp_ctl``       1,126    0      +944.8    +4.4      +1,087.5  +22.2     pass (1)
 =========================  =======  =====  ========  ========  ========  ========  =======
 
-Every figure comes from ``make pnr-<run>`` with four cores. Unrouted nets
-and total negative slack were zero in every run that finished.
+Every figure comes from ``make pnr-<run>`` with four cores on a machine
+shared with other builds. Unrouted nets and total negative slack were zero
+in every run in the table. (1) ``small.snr_cp_ctl`` ran with the earlier SDC,
+whose input delays counted from the clock port. The tiny runs took 7 to 15
+minutes each and ``small.snr_cp_stats`` took 43 minutes.
+
+The other runs that were started did not finish:
+
+* ``small.snr_dma_rd`` (19,000 cells) was killed by the kernel for memory in
+  detailed routing at 5.6 GB, with 1,017 violations left at 30% of the first
+  pass.
+* ``small.snr_cp_ctx`` stopped in CTS on the earlier SDC (see Constraints).
+  Its second attempt was still in detailed routing when these notes were
+  written.
+* ``small.snr_tvt_scan`` (6,324 port bits) and ``small.snr_ram_sp`` (a macro
+  taller than the core) stopped in floorplan or pin placement before their
+  core utilization was set per run. ``small.snr_reset_sync`` first stopped in
+  detailed placement for the same reason and passed with a larger core.
+* ``small.snr_cp_seq`` was stopped in floorplan when the SDC changed.
+
+The rest of ``PNR_RUNS`` was queued behind these and had not started.
 
 Gate-level checks
 -----------------
