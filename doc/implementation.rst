@@ -52,7 +52,7 @@ overrides them for one run (``ARRAY=2``), and ``FLOW.<run>`` sets flow
 variables for one run, which we use only for the core utilization of runs
 whose ports or macros do not fit the default core.
 
-Configuration follows the project's tool notes: the slang front end,
+The configuration uses the slang front end,
 ``SYNTH_ARGS = -noabc`` with an empty ``ADDER_MAP_FILE``, ``CORNERS = WC BC``
 with the RAM macro's Liberty in both corners, and a macro halo of 2 um.
 ``SYNTH_MEMORY_MAX_BITS`` is raised to 65,536 because FIFOs and skid buffers
@@ -103,9 +103,10 @@ Input delays count from the clock at the first register of the run
 on the same clock tree as its own. Before CTS that is the ideal clock edge.
 After CTS it follows the tree at each corner. Counted from the clock port,
 every flop that takes an input directly fails hold by the whole insertion
-delay, and the first layout of the command processor's context
-(``small.snr_cp_ctx``) stopped in CTS after 3,464 hold buffers with 2,595
-endpoints still at about -82 ps. Output delays count from the clock port.
+delay. The first layout of the command processor's context
+(``small.snr_cp_ctx``) found 2,595 such endpoints after CTS and stopped at
+the resizer's buffer limit after 3,464 hold buffers, with the worst still at
+-80 ps. Output delays count from the clock port.
 
 The same budgets apply to a module run, where the far side is another unit.
 A path through a module from input to output keeps 40% of the cycle. A path
@@ -144,8 +145,8 @@ for the small build (it took 79 minutes before the modules were shared) and
 The large build linked flat needs about 17 GB in OpenSTA, going by the
 small build's 4.7 GB for 1.3 million cells. We stopped the flow's own
 database load at 5.6 GB after one minute, still growing, and OpenSTA alone
-at 7.8 GB after one minute. Neither fits beside
-other work on this machine. ``make synth-large`` therefore times the PE,
+at 7.8 GB after one minute. Neither fits beside other work on the shared
+23 GB build machine. ``make synth-large`` therefore times the PE,
 requantizer, column accumulator, vector lane and bank controller alone
 (``SYNTH_MODELS.large``), writes a Liberty model of each, and times the top
 level with those models in place of the 1,024 + 32 + 32 + 16 + 16
@@ -359,10 +360,10 @@ netlist (97 MB, from 6.5 GB of yosys) was killed by the kernel at 7.5 GB
 when compiled in one piece, beside three layouts and other builds. Compiled
 unit by unit (``dv/gate/snr_gate.vlt``, ``--hierarchical``), its first pass
 reached 6 GB with no memory left on the machine, and we stopped it. The
-Icarus reset check needed 13.4 GB on the earlier flat netlist and must not
-share the machine with a layout, which it would have had to today. The reset
-check last passed on the netlist of the earlier small run (all 11 control
-outputs known and low in reset, and known after it).
+Icarus reset check needed 13.4 GB on the earlier flat netlist, and it was
+not started beside the layouts. It last passed on the netlist of the earlier
+small run (all 11 control outputs known and low in reset, and known after
+it).
 
 What was not run
 ----------------
