@@ -305,14 +305,12 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_cp_ring``      1,164    0      +991.5    +60.8     +1,606.4  +35.6     pass
 ``small.snr_cp_stats``     5,674    0      +1,452.5  +44.0     +1,792.0  +29.7     pass
 ``small.snr_cp_fetch``     2,754    0      +809.5    +73.9     +1,022.9  +28.2     pass
-``small.snr_cp_ctl``       1,126    0      +944.8    +4.4      +1,087.5  +22.2     pass (1)
+``small.snr_cp_ctl``       1,010    0      +845.2    +60.0     +1,035.2  +28.4     pass
 =========================  =======  =====  ========  ========  ========  ========  =======
 
 Every figure comes from ``make pnr-<run>`` with four cores on a machine
 shared with other builds. Unrouted nets and total negative slack were zero
-in every run in the table. (1) ``small.snr_cp_ctl`` ran with the earlier SDC,
-whose input delays counted from the clock port. The tiny runs took 7 to 15
-minutes each, ``small.snr_cp_fetch`` 25 minutes and ``small.snr_cp_stats``
+in every run in the table. The tiny runs took 7 to 15 minutes each, ``small.snr_cp_fetch`` 25 minutes and ``small.snr_cp_stats``
 43 minutes.
 
 The other runs that were started did not finish:
