@@ -310,8 +310,8 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 
 Every figure comes from ``make pnr-<run>`` with four cores on a machine
 shared with other builds. Unrouted nets and total negative slack were zero
-in every run in the table. The tiny runs took 7 to 15 minutes each, ``small.snr_cp_fetch`` 25 minutes and ``small.snr_cp_stats``
-43 minutes.
+in every run in the table. The tiny runs took 7 to 15 minutes each,
+``small.snr_cp_fetch`` 25 minutes and ``small.snr_cp_stats`` 43 minutes.
 
 The other runs that were started did not finish:
 
@@ -327,7 +327,11 @@ The other runs that were started did not finish:
   detailed placement for the same reason and passed with a larger core.
 * ``small.snr_cp_seq`` was stopped in floorplan when the SDC changed.
 
-The rest of ``PNR_RUNS`` was queued behind these and had not started.
+When these notes were written, the command processor's job control, the
+DMA control and address generator, the RAM wrapper, the overlap scan, the
+register file and the sequencer were queued to run next, two layouts at a
+time. The GEMM, vector, optimizer, scratchpad and DMA data-path runs were
+left for the RTL that is being changed in those units.
 
 Gate-level checks
 -----------------
