@@ -52,7 +52,7 @@ overrides them for one run (``ARRAY=2``), and ``FLOW.<run>`` sets flow
 variables for one run, which we use only for the core utilization of runs
 whose ports or macros do not fit the default core.
 
-Configuration follows the project's tool notes: the slang front end,
+The configuration uses the slang front end,
 ``SYNTH_ARGS = -noabc`` with an empty ``ADDER_MAP_FILE``, ``CORNERS = WC BC``
 with the RAM macros' Liberty in both corners, and a macro halo of 2 um.
 ``SYNTH_MEMORY_MAX_BITS`` is raised to 65,536 because FIFOs are meant as
@@ -107,9 +107,10 @@ Input delays count from the clock at the first register of the run
 on the same clock tree as its own. Before CTS that is the ideal clock edge.
 After CTS it follows the tree at each corner. Counted from the clock port,
 every flop that takes an input directly fails hold by the whole insertion
-delay, and the first layout of the command processor's context
-(``small.snr_cp_ctx``) stopped in CTS after 3,464 hold buffers with 2,595
-endpoints still at about -82 ps. Output delays count from the clock port.
+delay. The first layout of the command processor's context
+(``small.snr_cp_ctx``) found 2,595 such endpoints after CTS and stopped at
+the resizer's buffer limit after 3,464 hold buffers, with the worst still at
+-80 ps. Output delays count from the clock port.
 
 The same budgets apply to a module run, where the far side is another unit.
 A path through a module from input to output keeps 40% of the cycle. A path
@@ -148,8 +149,8 @@ for the small build (it took 79 minutes before the modules were shared) and
 The large build linked flat needs about 17 GB in OpenSTA, going by the
 small build's 4.7 GB for 1.3 million cells. We stopped the flow's own
 database load at 5.6 GB after one minute, still growing, and OpenSTA alone
-at 7.8 GB after one minute. Neither fits beside
-other work on this machine. ``make synth-large`` therefore times the PE,
+at 7.8 GB after one minute. Neither fits beside other work on the shared
+23 GB build machine. ``make synth-large`` therefore times the PE,
 requantizer, column accumulator, vector lane and bank controller alone
 (``SYNTH_MODELS.large``), writes a Liberty model of each, and times the top
 level with those models in place of the 1,024 + 32 + 32 + 16 + 16
@@ -302,11 +303,39 @@ Slack is in ps, and cells are counted after layout without fillers.
 =========================  =======  =====  ========  ========  ========  ========  =======
 run                        cells    DRC    setup WC  hold WC   setup BC  hold BC   result
 =========================  =======  =====  ========  ========  ========  ========  =======
-PNR_RESULTS
+``small.snr_reset_sync``   42       0      +1,958.5  +43.9     +2,054.1  +6.2      pass
+``small.snr_fifo``         169      0      +1,787.1  +31.3     +1,980.1  +30.0     pass
+``small.snr_rr_arb``       76       0      +963.9    +45.8     +1,090.7  +23.0     pass
+``small.snr_cp_ring``      1,164    0      +991.5    +60.8     +1,606.4  +35.6     pass
+``small.snr_cp_stats``     5,674    0      +1,452.5  +44.0     +1,792.0  +29.7     pass
+``small.snr_cp_fetch``     2,754    0      +809.5    +73.9     +1,022.9  +28.2     pass
+``small.snr_cp_ctl``       1,010    0      +845.2    +60.0     +1,035.2  +28.4     pass
 =========================  =======  =====  ========  ========  ========  ========  =======
 
-Every figure comes from ``make pnr-<run>`` with four cores. Unrouted nets
-and total negative slack were zero in every run that finished.
+Every figure comes from ``make pnr-<run>`` with four cores on a machine
+shared with other builds. Unrouted nets and total negative slack were zero
+in every run in the table. The tiny runs took 7 to 15 minutes each,
+``small.snr_cp_fetch`` 25 minutes and ``small.snr_cp_stats`` 43 minutes.
+
+The other runs that were started did not finish:
+
+* ``small.snr_dma_rd`` (19,000 cells) was killed by the kernel for memory in
+  detailed routing at 5.6 GB, with 1,017 violations left at 30% of the first
+  pass.
+* ``small.snr_cp_ctx`` stopped in CTS on the earlier SDC (see Constraints).
+  Its second attempt was still in detailed routing when these notes were
+  written.
+* ``small.snr_tvt_scan`` (6,324 port bits) and ``small.snr_ram_sp`` (a macro
+  taller than the core) stopped in floorplan or pin placement before their
+  core utilization was set per run. ``small.snr_reset_sync`` first stopped in
+  detailed placement for the same reason and passed with a larger core.
+* ``small.snr_cp_seq`` was stopped in floorplan when the SDC changed.
+
+When these notes were written, the command processor's job control, the
+DMA control and address generator, the RAM wrapper, the overlap scan, the
+register file and the sequencer were queued to run next, two layouts at a
+time. The GEMM, vector, optimizer, scratchpad and DMA data-path runs were
+left for the RTL that is being changed in those units.
 
 Gate-level checks
 -----------------
@@ -339,10 +368,10 @@ netlist (97 MB, from 6.5 GB of yosys) was killed by the kernel at 7.5 GB
 when compiled in one piece, beside three layouts and other builds. Compiled
 unit by unit (``dv/gate/snr_gate.vlt``, ``--hierarchical``), its first pass
 reached 6 GB with no memory left on the machine, and we stopped it. The
-Icarus reset check needed 13.4 GB on the earlier flat netlist and must not
-share the machine with a layout, which it would have had to today. The reset
-check last passed on the netlist of the earlier small run (all 11 control
-outputs known and low in reset, and known after it).
+Icarus reset check needed 13.4 GB on the earlier flat netlist, and it was
+not started beside the layouts. It last passed on the netlist of the earlier
+small run (all 11 control outputs known and low in reset, and known after
+it).
 
 What was not run
 ----------------
