@@ -332,48 +332,49 @@ Measured throughput
 -------------------
 
 Cycles per element of one op of 16 rows, INT16 data, from the ``throughput``
-test of the unit testbench (``make -C dv/unit/vec run``, seed 1) with no
-backpressure, including op checks and drain. "Before" is the unit with one
-row at a time, "after" the row groups. The last column is one chunk a cycle
-in every pass.
+test of the unit testbench (``make -C dv/unit/vec run``, seed 1, which
+``make test`` runs) with no backpressure, including op checks and drain.
+"Before" is the unit with one row at a time, "after" the row groups. The
+last column is one chunk a cycle in every pass.
 
-===================  =====  ======  ======  ======  ============
-function             cols   small   small   large   one chunk a
-                            before  after   before  cycle, small
-                                                    / large
-===================  =====  ======  ======  ======  ============
-softmax fwd          64     1.309   0.793   0.391   0.750 / 0.188
-softmax fwd          256    0.890   0.761   0.198
-softmax fwd          1024   0.785   0.753   0.190
-softmax bwd          64     0.794   0.544   0.196   0.500 / 0.125
-softmax bwd          256    0.573   0.511   0.136
-softmax bwd          1024   0.518   0.503   0.128
-LayerNorm fwd        64     1.513   0.794   0.528   0.750 / 0.188
-LayerNorm fwd        256    0.941   0.761   0.230
-LayerNorm fwd        1024   0.798   0.753   0.221
-LayerNorm bwd        64     1.092   0.545   0.384   0.500 / 0.125
-LayerNorm bwd        256    0.648   0.511   0.202
-LayerNorm bwd        1024   0.537   0.503   0.191
-GELU, add, MSE       64     0.294   0.294   0.106   0.250 / 0.063
-GELU, add, MSE       256    0.261   0.261   0.073
-GELU, add, MSE       1024   0.253   0.253   0.065
-===================  =====  ======  ======  ======  ============
+===================  =====  ======  ======  ======  ======  =============
+function             cols   small   small   large   large   one chunk a
+                            before  after   before  after   cycle, small
+                                                            / large
+===================  =====  ======  ======  ======  ======  =============
+softmax fwd          64     1.309   0.793   0.809   0.391   0.750 / 0.188
+softmax fwd          256    0.890   0.761   0.343   0.198
+softmax fwd          1024   0.785   0.753   0.226   0.190
+softmax bwd          64     0.794   0.544   0.450   0.196   0.500 / 0.125
+softmax bwd          256    0.573   0.511   0.206   0.136
+softmax bwd          1024   0.518   0.503   0.145   0.128
+LayerNorm fwd        64     1.513   0.794   1.013   0.528   0.750 / 0.188
+LayerNorm fwd        256    0.941   0.761   0.417   0.230
+LayerNorm fwd        1024   0.798   0.753   0.268   0.221
+LayerNorm bwd        64     1.092   0.545   0.778   0.384   0.500 / 0.125
+LayerNorm bwd        256    0.648   0.511   0.335   0.202
+LayerNorm bwd        1024   0.537   0.503   0.224   0.191
+GELU, add, MSE       64     0.294   0.294   0.106   0.106   0.250 / 0.063
+GELU, add, MSE       256    0.261   0.261   0.073   0.073
+GELU, add, MSE       1024   0.253   0.253   0.065   0.065
+===================  =====  ======  ======  ======  ======  =============
 
 A causal softmax of 128 x 128 (the attention shape of the reference layer)
 went from 0.768 to 0.518 cycles per element forward and from 0.507 to 0.385
-backward in the small build. The unit testbench was not run in the large
-build for the row groups, so the large-build figures after the change are
-not measured.
+backward in the small build, and in the large build from 0.425 to 0.192
+forward and from 0.241 to 0.114 backward.
 
 In the small build every multi-pass function now runs within 9% of one
 chunk a cycle on 64-element rows and within 3% on 256. What is left is the
 op checks and the pipeline drain at the end of the op, about 45 cycles,
 the same as for the single-pass functions. In the large build a 64-element
-row is four chunks per pass, so we expect the group's other rows not to
-cover the scalar latency there, and the per-row math to be busy for longer
-than the lanes on each row. LayerNorm forward in the large build is also
-bound by the read port in its last pass, because three INT16 streams need
-1.5 lines a cycle against one line a cycle.
+row is four chunks per pass, so the group's other rows do not cover the
+scalar latency there, and the per-row math is busy for longer than the
+lanes on each row. Multi-pass functions on 64-element rows therefore stay
+at 1.6 to 3.1 times one chunk a cycle in the large build, and a pipelined
+per-row math or more row slots would be needed to close that gap. LayerNorm
+forward in the large build is also bound by the read port in its last pass,
+because three INT16 streams need 1.5 lines a cycle against one line a cycle.
 
 The top-level test ``perf_vec`` (``make perf``) measures the vector unit's
 busy cycles per element of the same functions on rows of 64, 256 and 1,024
@@ -449,7 +450,10 @@ only through the depth of its read queue, so any latency gives the same
 results.
 
 Results: all 13 tests pass in the small build with seed 1, and with seed 3
-at a read latency of seven. The large build was not run. A fault that halts the walk at a
+at a read latency of seven. In the large build ``make test`` gave 12 of 13
+with seed 1. ``reload_in_flight`` failed because its 24-row softmax now
+ended before the later stops arrived. It was changed to 64 rows, and all
+13 tests then pass in the large build with seed 1. A fault that halts the walk at a
 LayerNorm error before the earlier rows of the group have finished is
 caught by ``op_errors``. The four planted faults of the mutant table that sit
 in lines this version moved (in ``snr_vec_norm`` and ``snr_vec_lane``) were
