@@ -384,6 +384,30 @@ same figures as the unit testbench within the shorter ops' fixed cost
 (softmax forward 0.918, 0.792 and 0.760 cycles per element at 64, 256 and
 1,024 elements). The large build that ``make perf`` uses was not run.
 
+Synthesis
+---------
+
+Unit syntheses of the small build at the slow corner, before the row groups
+(the version with one row at a time):
+
+==============================  =======  ======  ======  ==============
+run                             cells    flops   macros  worst setup
+                                                         slack
+==============================  =======  ======  ======  ==============
+``make synth-small.snr_vec``    339,313  39,092  10      +1,260 ps
+``make synth-small.snr_vec_lane``  49,553   4,673   2       +650 ps
+==============================  =======  ======  ======  ==============
+
+In ``snr_vec`` the 14 multipliers take 114,000 cells, the four lanes without
+their multipliers 102,000, the read side 43,000 (mostly the 4,096-bit
+response queue and the four two-line holds) and the write assembly 31,000.
+The rstd queue of the write assembly held 2,112 of its flops, which the
+narrower queue brings down to 192. The worst path is the rounding
+shift of the reciprocal and rsqrt interpolation in ``snr_vec_norm``, and the
+lane paths have more than 1.5 ns of slack, so no lane stage was split. The
+syntheses were not rerun after the row groups, the narrower interpolation
+multiplier and the narrower rstd queue.
+
 Bound checker
 -------------
 
