@@ -390,13 +390,13 @@ Synthesis
 Unit syntheses of the small build at the slow corner, before the row groups
 (the version with one row at a time):
 
-==============================  =======  ======  ======  ==============
-run                             cells    flops   macros  worst setup
-                                                         slack
-==============================  =======  ======  ======  ==============
-``make synth-small.snr_vec``    339,313  39,092  10      +1,260 ps
+=================================  =======  ======  ======  ===========
+run                                cells    flops   macros  worst setup
+                                                            slack
+=================================  =======  ======  ======  ===========
+``make synth-small.snr_vec``       339,313  39,092  10      +1,260 ps
 ``make synth-small.snr_vec_lane``  49,553   4,673   2       +650 ps
-==============================  =======  ======  ======  ==============
+=================================  =======  ======  ======  ===========
 
 In ``snr_vec`` the 14 multipliers take 114,000 cells, the four lanes without
 their multipliers 102,000, the read side 43,000 (mostly the 4,096-bit
