@@ -17,7 +17,6 @@ struct ScenarioOptions {
   unsigned infer_jobs = 4;
   unsigned body_ops = 16;
   bool aborts = false;
-  bool abort_preempted = true;  // aborts also while training is preempted
   bool errors = false;
   bool config_writes = false;
   bool reset = false;
@@ -445,7 +444,6 @@ void Scenario::abort() {
   // A third of the aborts aim at the commit drain and flip.
   if (h_.rng() % 3 == 0) wait_for(4, 6000);
   const uint32_t state = h_.reg_read(SNR_REG_STATE);
-  if ((state & SNR_STATE_TRAIN_PREEMPTED) && !options_.abort_preempted) return;
   std::string phase = !(state & SNR_STATE_TRAIN_ACTIVE) ? "no training job"
                       : state & SNR_STATE_COMMIT_BUSY  ? "commit"
                       : state & SNR_STATE_TRAIN_PREEMPTED ? "preempted"
@@ -703,16 +701,10 @@ SNR_TEST(rand_programs_b, kGroupSmall, 40000000) { run_scenario(h, programs_opti
 SNR_TEST(rand_programs_c, kGroupSmall, 40000000) { run_scenario(h, programs_options(), 0xC); }
 
 // The same with bus errors, configuration writes, a two-slot inference
-// ring, a reset in mid-traffic and aborts. An abort of a preempted training
-// job can trip the command processor's drain assertion (seed 1 of
-// rand_scenario), so rand_aborts leaves that phase out and rand_scenario,
-// which keeps it, runs in the known-failure group until the fault is fixed.
-SNR_TEST(rand_scenario, kGroupKnown, 40000000) { run_scenario(h, faults_options(true), 0); }
-SNR_TEST(rand_aborts, kGroupSmall, 40000000) {
-  ScenarioOptions options = faults_options(true);
-  options.abort_preempted = false;
-  run_scenario(h, options, 0xA);
-}
+// ring, a reset in mid-traffic and aborts, including aborts of a preempted
+// training job.
+SNR_TEST(rand_scenario, kGroupSmall, 40000000) { run_scenario(h, faults_options(true), 0); }
+SNR_TEST(rand_aborts, kGroupSmall, 40000000) { run_scenario(h, faults_options(true), 0xA); }
 SNR_TEST(rand_faults, kGroupSmall, 40000000) { run_scenario(h, faults_options(false), 0); }
 SNR_TEST(rand_faults_b, kGroupSmall, 40000000) { run_scenario(h, faults_options(false), 0xB); }
 
