@@ -193,6 +193,27 @@ def drop(args):
     print(f"mutants: {len(leaving)} rows left the table ({args.reason})")
 
 
+def renumber(args):
+    """A row whose old text moved to exactly one other line follows it."""
+    rows = read_table(TABLE)
+    moved = 0
+    for row in rows:
+        with open(os.path.join(ROOT, row["file"]), encoding="utf-8") as handle:
+            lines = handle.read().split("\n")
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index].strip() == row["old"]:
+            continue
+        hits = [number + 1 for number, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(hits) == 1:
+            print(f"mutant {row['id']:>3} {row['file']}: line {row['line']} -> {hits[0]}")
+            row["line"] = str(hits[0])
+            moved += 1
+        else:
+            print(f"mutant {row['id']:>3} {row['file']}:{row['line']}: text found on {len(hits)} lines")
+    write_table(rows)
+    print(f"mutants: {moved} rows renumbered")
+
+
 def apply_row(row, tree):
     path = os.path.join(tree, row["file"])
     with open(path, encoding="utf-8") as handle:
@@ -321,6 +342,7 @@ def main():
     drop_parser = sub.add_parser("drop")
     drop_parser.add_argument("ids", nargs="+")
     drop_parser.add_argument("--reason", required=True, choices=["does not build", "line gone"])
+    sub.add_parser("renumber")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     run_parser.add_argument("--units", nargs="+", default=sorted(UNITS))
@@ -334,6 +356,9 @@ def main():
         return 0
     if args.command == "drop":
         drop(args)
+        return 0
+    if args.command == "renumber":
+        renumber(args)
         return 0
     return run(args)
 
