@@ -306,6 +306,7 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_cp_stats``     5,674    0      +1,452.5  +44.0     +1,792.0  +29.7     pass
 ``small.snr_cp_fetch``     2,754    0      +809.5    +73.9     +1,022.9  +28.2     pass
 ``small.snr_cp_ctl``       1,010    0      +845.2    +60.0     +1,035.2  +28.4     pass
+``small.snr_cp_job``       2,119    0      +266.4    +43.5     +752.3    +27.0     pass
 =========================  =======  =====  ========  ========  ========  ========  =======
 
 Every figure comes from ``make pnr-<run>`` with four cores on a machine
@@ -327,8 +328,7 @@ The other runs that were started did not finish:
   detailed placement for the same reason and passed with a larger core.
 * ``small.snr_cp_seq`` was stopped in floorplan when the SDC changed.
 
-When these notes were written, the command processor's job control, the
-DMA control and address generator, the RAM wrapper, the overlap scan, the
+When these notes were written, the DMA control and address generator, the RAM wrapper, the overlap scan, the
 register file and the sequencer were queued to run next, two layouts at a
 time. The GEMM, vector, optimizer, scratchpad and DMA data-path runs were
 left for the RTL that is being changed in those units.
