@@ -22,8 +22,15 @@ We drew 30 rows with seed 2026. Three of them did not build, because
 Verilator ``-Wall`` stops on the width warnings they cause, so they left
 the table (``dv/mutants/dropped.tsv``) and seed 2027 drew three
 rows to replace them. Row 5 later lost its line when the command processor
-was reformatted, so it left the table too and seed 2028 drew row 34. Their
-ids and lines are never drawn again.
+was reformatted, so it left the table too and seed 2028 drew row 34. Rows
+20 (vector unit) and 24 (optimizer) lost their lines when those units were
+reworked for throughput, and seed 2029 drew rows 35 and 36 in their place.
+Their ids and lines are never drawn again.
+
+A row whose old text moved to another line of its file, with nothing else
+changed, follows it: ``scripts/mutants.py renumber`` sets the row's line to
+the one line that now holds the text. Rows 1, 6, 10, 13, 15 and 25 moved
+this way and were run again at their new lines.
 
 The operators, in the order they are tried:
 
@@ -124,7 +131,9 @@ Results
 The rows of all units except the command processor ran in one
 ``make mutants`` with ``MUTANT_JOBS=3``, which took 11 minutes on an
 8-core machine shared with other builds. The command processor rows and row
-34 ran later with ``MUTANT_IDS``. Of the 30 rows, 27 are killed, 2 are
+34 ran later with ``MUTANT_IDS``. After the units were reworked for
+throughput and area, rows 1, 6, 10, 13, 15, 25, 35 and 36 ran again with
+``MUTANT_IDS`` and all were killed. Of the 30 rows, 27 are killed, 2 are
 proved equivalent and 1 is waived. The vector unit rows take longest,
 because its testbench builds and runs both builds.
 
@@ -143,7 +152,7 @@ because its testbench builds and runs both builds.
    * - 1
      - vec
      - control
-     - ``rtl/vec/snr_vec_norm.sv:248``
+     - ``rtl/vec/snr_vec_norm.sv:290``
      - ``if (res_q.pass == 2'd1) begin``
      - ``if (res_q.pass != 2'd1) begin``
      - killed
@@ -171,7 +180,7 @@ because its testbench builds and runs both builds.
    * - 6
      - gemm
      - control
-     - ``rtl/gemm/snr_gemm_out.sv:181``
+     - ``rtl/gemm/snr_gemm_out.sv:186``
      - ``out_ctl_tile_done <= grant && head.tile_last;``
      - ``out_ctl_tile_done <= grant || head.tile_last;``
      - killed
@@ -199,7 +208,7 @@ because its testbench builds and runs both builds.
    * - 10
      - gemm
      - control
-     - ``rtl/gemm/snr_requant.sv:123``
+     - ``rtl/gemm/snr_requant.sv:145``
      - ``assign out_valid = valid_q[STAGES-1];``
      - ``assign out_valid = valid_q[STAGES-2];``
      - killed
@@ -220,7 +229,7 @@ because its testbench builds and runs both builds.
    * - 13
      - vec
      - control
-     - ``rtl/vec/snr_vec_norm.sv:319``
+     - ``rtl/vec/snr_vec_norm.sv:362``
      - ``if (line_full) begin``
      - ``if (!(line_full)) begin``
      - killed
@@ -234,7 +243,7 @@ because its testbench builds and runs both builds.
    * - 15
      - spad
      - control
-     - ``rtl/spad/snr_spad.sv:119``
+     - ``rtl/spad/snr_spad.sv:146``
      - ``if (bank_rsp_valid[b] && bank_rsp_sel[b][p]) begin``
      - ``if (bank_rsp_valid[b] || bank_rsp_sel[b][p]) begin``
      - killed
@@ -259,13 +268,6 @@ because its testbench builds and runs both builds.
      - ``assign prog_versioned = (prog_q.kind == TT_KIND_VERSIONED);``
      - ``assign prog_versioned = (prog_q.kind != TT_KIND_VERSIONED);``
      - killed
-   * - 20
-     - vec
-     - data
-     - ``rtl/vec/snr_vec_norm.sv:386``
-     - ``scalar_q.ln_shift <= 5'(7'sd16 + 7'(h_q));``
-     - ``scalar_q.ln_shift <= 5'(7'sd16 - 7'(h_q));``
-     - killed
    * - 21
      - gemm
      - data
@@ -287,17 +289,10 @@ because its testbench builds and runs both builds.
      - ``assign turn_act = (cfg.mode == MODE_ATB);``
      - ``assign turn_act = (cfg.mode != MODE_ATB);``
      - killed
-   * - 24
-     - opt
-     - data
-     - ``rtl/opt/snr_opt_lane.sv:119``
-     - ``assign muv_round = 49'((muv_s2 + 64'sd32768) >>> 16);``
-     - ``assign muv_round = 49'((muv_s2 - 64'sd32768) >>> 16);``
-     - killed
    * - 25
      - vec
      - data
-     - ``rtl/vec/snr_vec_lane.sv:354``
+     - ``rtl/vec/snr_vec_lane.sv:359``
      - ``side_q[n] <= side_q[n-1];``
      - ``side_q[n] <= side_q[n-2];``
      - killed
@@ -335,7 +330,7 @@ because its testbench builds and runs both builds.
      - ``rtl/cp/snr_cp_job.sv:305``
      - ``req_sent_q <= 1'b1;``
      - ``req_sent_q <= 1'b0;``
-     - waived (see above)
+     - waived
    * - 33
      - vec
      - data
@@ -350,7 +345,20 @@ because its testbench builds and runs both builds.
      - ``assign tt_dma_req_ready = live_q && (state_q == S_IDLE) && !prog_pending_q;``
      - ``assign tt_dma_req_ready = live_q && (state_q != S_IDLE) && !prog_pending_q;``
      - killed
-
+   * - 35
+     - vec
+     - data
+     - ``rtl/vec/snr_vec_lane.sv:365``
+     - ``assign sat_raw[6] = 1'b0;``
+     - ``assign sat_raw[6] = 1'b1;``
+     - killed
+   * - 36
+     - gemm
+     - data
+     - ``rtl/gemm/snr_corner_turn.sv:48``
+     - ``flushing_q <= 1'b0;``
+     - ``flushing_q <= 1'b1;``
+     - killed
 
 Every row names its test in the table: the unit testbench folder, or the
 eqy configuration for rows 7 and 27. A single row reruns with
@@ -394,3 +402,16 @@ Rows that left the table
      - ``if ((rd_addr >= REG_STATS) && (rd_addr < REG_STATS + AXIL_AW'(NUM_STATS * 8))) begin``
      - ``if ((rd_addr >= REG_STATS) || (rd_addr < REG_STATS + AXIL_AW'(NUM_STATS * 8))) begin``
      - line gone
+   * - 20
+     - vec
+     - ``rtl/vec/snr_vec_norm.sv:386``
+     - ``scalar_q.ln_shift <= 5'(7'sd16 + 7'(h_q));``
+     - ``scalar_q.ln_shift <= 5'(7'sd16 - 7'(h_q));``
+     - line gone
+   * - 24
+     - opt
+     - ``rtl/opt/snr_opt_lane.sv:119``
+     - ``assign muv_round = 49'((muv_s2 + 64'sd32768) >>> 16);``
+     - ``assign muv_round = 49'((muv_s2 - 64'sd32768) >>> 16);``
+     - line gone
+
