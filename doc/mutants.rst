@@ -414,4 +414,3 @@ Rows that left the table
      - ``assign muv_round = 49'((muv_s2 + 64'sd32768) >>> 16);``
      - ``assign muv_round = 49'((muv_s2 - 64'sd32768) >>> 16);``
      - line gone
-
