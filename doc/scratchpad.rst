@@ -231,3 +231,12 @@ Each bank selects write mask and data from the four write ports only, not
 from all ten, and a read port's slice stores only its line. In the small
 build this replaces an AND-OR of ten 576-bit requests per bank with one of
 four, at the cost of two 592-bit slice entries per write port.
+
+``make synth-small.snr_spad`` of the sliced scratchpad gave 199,339 cells,
+of which 105,300 are the 16 bank controllers with their RAM wrappers, and
++1,768 ps of setup slack at WC before placement. The worst path now runs
+from a slice count to the idle output. Before the change, ``make
+synth-small`` put 193,000 cells in ``u_spad`` and 139,000 in the bank
+controllers, so the banks shrank by about 34,000 cells and the slices and
+the response return added about 40,000. The scratchpad was not synthesized
+alone before the change, so the two totals come from different runs.
