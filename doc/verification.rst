@@ -561,14 +561,17 @@ Tests
        inference ring, held shadow responses and a reset in mid-traffic.
      - write error at the store or the last op, configuration write
        taken or not, reset with reads open
-   * - ``rand_aborts``
+   * - ``rand_scenario``, ``rand_aborts``
      - small
-     - ``rand_faults`` with aborts, except while training is preempted.
-     - abort phase (running with each unit busy, commit, no job)
-   * - ``rand_scenario``
-     - known
-     - ``rand_aborts`` with aborts also while training is preempted.
-     - abort of a preempted job
+     - ``rand_faults`` with aborts, also while training is preempted.
+     - abort phase (running with each unit busy, preempted, commit, no
+       job)
+   * - ``rand_scenario_s2``
+     - small
+     - ``rand_scenario`` at seed 2, the regression of the drain fault
+       described below. A test named ``<test>_s<N>`` runs at seed N
+       whatever seed it is given.
+     - abort of a preempted job with inference reads streaming
    * - ``config_at_start_sweep``
      - small
      - ``CFG_LR`` written one cycle later per run from the training
@@ -606,30 +609,26 @@ per test with its failing seeds, and fails if any run failed.
 Soak results
 ~~~~~~~~~~~~
 
-One ``make soak SEEDS=10`` run on the small build gave the results below.
-The known-failure group held no test with a seed in its name, so only the
-four listed tests ran. The small-group tests also pass at seed 1 in
-``make -C dv/tb run``.
+``rand_scenario`` first failed at 4 of 10 seeds. The command processor's
+bound assertion ``a_drained_at_end`` fired a few cycles after an abort of a
+preempted training job while inference reads were streaming. The DMA held a
+class's reads pending while any line of either class waited to be written
+into the scratchpad, so the training job could pass its drain check in a
+gap between inference lines and see the class pending again at its end. The
+DMA now counts queued lines per class, and the failing seeds pass. Seed 2
+stays in CI as ``rand_scenario_s2``.
 
-=================  ====  ======  =================
-test               runs  failed  failing seeds
-=================  ====  ======  =================
+One ``make soak SEEDS=10`` run on the small build, after that fix, gave the
+results below. The known-failure group is empty.
+
+=================  ====  ======
+test               runs  failed
+=================  ====  ======
 ``rand_programs``  10    0
 ``rand_aborts``    10    0
 ``rand_faults``    10    0
-``rand_scenario``  10    4       2, 6, 7, 9
-=================  ====  ======  =================
-
-Every failure is the command processor's bound assertion
-``a_drained_at_end`` of the training context, within a few cycles of an
-abort written while ``STATE`` showed training preempted and 8 to 16 read
-bursts were open. In an earlier soak of 15 seeds the inference context's
-assertion fired in the same way at 3 seeds. The directed tests that abort
-while a long GEMM tile or a slow training load is stopping
-(``abort_stopping_gemm``, ``abort_stopping_dma``) and the one that aborts a
-job preempted from its start (``abort_preempted_at_start``) pass, so the
-trigger is narrower than that, and it is not known from the ports. ``rand_scenario``
-stays in the known-failure group until the fault is fixed.
+``rand_scenario``  10    0
+=================  ====  ======
 
 The cover points of that run, summed over its 40 runs:
 
@@ -640,31 +639,31 @@ The cover points of that run, summed over its 40 runs:
    * - cover point
      - count
    * - ops of every kind (fewest: ``vec_mse``)
-     - 268 or more
+     - 284 or more
    * - ops free to overlap an earlier op of another unit
-     - 39,665
+     - 44,467
    * - inference doorbell with DMA, GEMM, vector, optimizer busy in training
-     - 142, 38, 85, 12
+     - 188, 60, 86, 16
    * - inference doorbell with no unit busy
-     - 70
+     - 93
    * - doorbell while training preempted
-     - 425
+     - 424
    * - inference ring wrap while training preempted
      - 364
    * - abort with training running (DMA, GEMM, vector, optimizer busy)
-     - 85 (60, 6, 19, 1)
+     - 75 (57, 14, 16, 2)
    * - abort with training preempted
-     - 26
+     - 95
    * - abort with no training job
-     - 5
+     - 2
    * - configuration write near a training start, taken and not taken
-     - 23, 1
+     - 26, 1
    * - write error reported at the store
-     - 68
+     - 81
    * - reset with reads open
-     - 11 of 30
+     - 12 of 30
    * - training committed, discarded, done, aborted, error
-     - 141, 87, 76, 100, 52
+     - 130, 96, 75, 163, 28
 
 Three points stayed at zero: an abort and an inference doorbell during a
 commit, and an inference job pinning a step that committed while it was

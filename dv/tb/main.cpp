@@ -68,6 +68,13 @@ int main(int argc, char** argv) {
     return 2;
   }
 
+  // A regression test named <test>_s<N> replays seed N whatever --seed says.
+  const size_t mark = selected->name.rfind("_s");
+  if (mark != std::string::npos && mark + 2 < selected->name.size() &&
+      selected->name.find_first_not_of("0123456789", mark + 2) == std::string::npos) {
+    seed = std::strtoull(selected->name.c_str() + mark + 2, nullptr, 10);
+  }
+
   tb::Env env(seed, plusargs);
   env.set_watchdog(selected->watchdog);
   // SNR_TB_TRACE=1 prints every accepted AXI4 address, for debugging a failure.

@@ -705,6 +705,10 @@ SNR_TEST(rand_programs_c, kGroupSmall, 40000000) { run_scenario(h, programs_opti
 // training job.
 SNR_TEST(rand_scenario, kGroupSmall, 40000000) { run_scenario(h, faults_options(true), 0); }
 SNR_TEST(rand_aborts, kGroupSmall, 40000000) { run_scenario(h, faults_options(true), 0xA); }
+
+// Seed 2 of rand_scenario tripped the drain assertion before the DMA counted
+// queued scratchpad lines per class.
+SNR_TEST(rand_scenario_s2, kGroupSmall, 40000000) { run_scenario(h, faults_options(true), 0); }
 SNR_TEST(rand_faults, kGroupSmall, 40000000) { run_scenario(h, faults_options(false), 0); }
 SNR_TEST(rand_faults_b, kGroupSmall, 40000000) { run_scenario(h, faults_options(false), 0xB); }
 
