@@ -329,7 +329,7 @@ tail register to FETCH, training stop       1
 request register to ``cp_dma_ctl_valid``    1 to 2
 descriptor fetch in the DMA                 memory latency
 START, SETUP, RUN                           3
-first op line read                          2 + ``SPAD_RD_LAT``
+first op line read                          2 + ``SPAD_RD_LAT`` or more
 FIFO to slot to ``cp_dma_op_valid``         2
 DMA taking the op                           until its training op
                                             stops at a burst end

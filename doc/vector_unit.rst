@@ -41,7 +41,7 @@ spans two lines.
 
 The read side walks the op ahead of the lanes and requests each line once,
 in the order the lanes will need it. Responses go into a queue of
-``SPAD_RD_LAT + 4`` lines (eight at a read latency of four),
+``SPAD_RD_LAT + 4`` lines (nine at the read latency of five),
 and each request reserves its place there before it is sent, because the
 read port has no backpressure. A loader moves lines from the queue into
 two-line holds, one per stream (refs ``r0``, ``r1`` and ``r2``) and one for
@@ -115,11 +115,11 @@ port                         dir  meaning
 ``cp_vec_op_valid``          in   an op is offered
 ``vec_cp_op_ready``          out  the unit is idle and takes the op
 ``cp_vec_op``                in   ``unit_op_t``
-``cp_vec_stop``              in   stop at the next row boundary
+``cp_vec_stop``              in   stop at the next row-group boundary
 ``vec_cp_rsp_valid``         out  one-cycle pulse with the answer
 ``vec_cp_rsp``               out  ``unit_rsp_t``
 ``vec_spad_r_req_*``         out  read requests, one line each
-``spad_vec_r_rsp_*``         in   read data, ``SPAD_RD_LAT`` cycles after grant
+``spad_vec_r_rsp_*``         in   read data, in request order, at least ``SPAD_RD_LAT`` cycles after the request is taken
 ``vec_spad_w_req_*``         out  whole-line writes, byte mask all ones
 ``cp_vec_train_start``       in   clears the loss register and its flag
 ``vec_cp_loss``              out  64-bit loss register
