@@ -422,7 +422,7 @@ step_mini       ops and cycles, small build               1,524 ops, 452,000 cyc
 step_mini       unit busy, small build                    DMA 44%, GEMM 45%, vector 22%,
                                                           optimizer 4%
 step_mini       MAC-active cycles, small build            38% of the step
-step_mini       run time, small build                     9 to 25 s
+step_mini       run time, small build                     9 s to 2 minutes, by machine load
 step_mini       large build                               610 ops, 142,000 cycles, bit-identical
 step_train20    steps bit-identical to the model          see Twenty steps below
 step_train20    cycles per step                           1.63 M
@@ -503,8 +503,8 @@ the same ``train.log`` for the written-out, reordered program as for the
 program before it, line for line over all twenty steps: the loss goes from
 58,493 to 34,186 (-41.6%) over steps 0-1 to 18-19, as before.
 
-On the RTL, ``make train20`` with the program above was started but did
-not finish here. Its first step ran and matched the model bit for bit. The
-twenty steps of the program before it matched in full. The full run of the
-reordered program takes about 33 M cycles, several hours at the 1,200 to
-1,800 cycles per second that the simulation reached on a loaded machine.
+On the RTL, ``make train20`` with the program above had run 18 of its
+twenty steps when these notes were written, and all 18 matched the model
+bit for bit, inference jobs included, at 1,628,000 to 1,630,000 cycles a
+step. The first inference load came 96 to 415 cycles after its doorbell.
+The twenty steps of the program before the reordering matched in full.
