@@ -503,8 +503,8 @@ the same ``train.log`` for the written-out, reordered program as for the
 program before it, line for line over all twenty steps: the loss goes from
 58,493 to 34,186 (-41.6%) over steps 0-1 to 18-19, as before.
 
-On the RTL, ``make train20`` with the program above had run 18 of its
-twenty steps when these notes were written, and all 18 matched the model
-bit for bit, inference jobs included, at 1,628,000 to 1,630,000 cycles a
-step. The first inference load came 96 to 415 cycles after its doorbell.
-The twenty steps of the program before the reordering matched in full.
+On the RTL, ``make train20`` with the program above ran all twenty steps,
+and every step matched the model bit for bit, inference jobs included, at
+1,628,000 to 1,630,000 cycles a step (32.6 M cycles in all). The first
+inference load came 96 to 415 cycles after its doorbell. The twenty steps
+of the program before the reordering matched in full as well.
