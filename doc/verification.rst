@@ -382,6 +382,31 @@ Test plan
        cycles a group, the rate of four lanes, and memory must match the
        model.
      - optimizer at its lane rate
+   * - ``perf_vec``
+     - perf
+     - Softmax forward and backward, LayerNorm forward and backward, GELU,
+       MSE and add on 16 rows of 64, 256 and 1,024 elements, as vector busy
+       cycles per element against one chunk of lanes a cycle, with memory
+       matched against the model.
+     - vector unit near one chunk a cycle
+   * - ``perf_dma_load``, ``perf_dma_store``, ``perf_dma_both``
+     - perf
+     - Loads, stores and both at once, contiguous and in rows of 64 B,
+       256 B and 4 KB, and 16 ops of 4 KB, at a fixed memory latency of 50
+       and 200 cycles with no backpressure. Each case must reach 90% of
+       what 16 bursts in flight allow in each direction.
+     - DMA bandwidth
+   * - ``perf_dma_beside_gemm``
+     - perf
+     - A load and a store beside a 256^3 GEMM at a latency of 50.
+     - DMA bandwidth under a GEMM
+   * - ``spad_port_contention``
+     - small, large
+     - The optimizer beside a GEMM and two DMA loads while 400 one-row
+       vector ops keep the op fetch busy, and the training program's
+       preload landing while an inference job stores twelve 4 KB rows.
+       Memory and registers must match the model.
+     - bank conflicts of the port pairs that whole programs seldom reach
 
 The testbench pieces have a check of their own (``selftest``) that needs no
 RTL: random legal traffic against the memory model, each protocol rule
@@ -402,17 +427,13 @@ listed in ``dv/coverage/cover_points.txt`` under the random top-level test.
 * ``c_busy_<unit>_<unit>``, one for each of the 6 pairs of DMA, GEMM,
   vector unit and optimizer: both units are busy in the same cycle.
 
-A pair that no test reaches fails ``make coverage`` until a test does. The
-small-build top-level tests of today (43 tests, seed 1, run with the
-coverage flags of ``scripts/coverage.sh``) reach 29 of the 51. The 22 left
-are the GEMM and vector unit each busy together with the optimizer, and the
-bank conflicts of the pairs ``arr_w``-``cp_r``, ``arr_w``-``dma_r``,
-``arr_w``-``opt_r``, ``arr_w``-``opt_w``, ``dma_r``-``dma_w``,
-``dma_w``-``cp_r``, ``opt_r``-``cp_r``, ``opt_r``-``dma_w``,
-``opt_w``-``cp_r``, ``opt_w``-``dma_w``, ``stg_a``-``cp_r``,
-``stg_a``-``opt_r``, ``stg_a``-``opt_w``, ``stg_b``-``cp_r``,
-``stg_b``-``opt_r``, ``stg_b``-``opt_w``, ``vec_r``-``opt_r``,
-``vec_r``-``opt_w``, ``vec_w``-``opt_r`` and ``vec_w``-``opt_w``.
+A pair that no test reaches fails ``make coverage``. The directed tests
+alone reached 29 of the 51. With the random tests, 4 pairs were still
+missed (``arr_w``-``opt_r``, ``opt_r``-``cp_r``, ``dma_r``-``dma_w`` and
+``dma_w``-``cp_r``), and ``spad_port_contention`` was written for them.
+``dma_r``-``dma_w`` needs a program preload during a store, because the DMA
+runs one op at a time and holds an op's answer until its writes have left
+their slice.
 
 Random programs
 ---------------
