@@ -3,7 +3,10 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had
 no part in it and who read only the requirements and the plan. A second
-review of the plan followed later. Each row is a failing case that was
+review of the plan followed later, and a third review took the
+architecture changes of the throughput and timing work (scratchpad request
+slices and the response fence, vector row groups, the GEMM output skid and
+the DMA store queue) from their specification, without the RTL. Each row is a failing case that was
 shown on the plan, with its severity, the fix that went into the plan or
 the specification, and the test or run that covers it. A cover column that
 says "not yet covered" means that the case is in the test plan but no test
@@ -91,10 +94,11 @@ First review
      - medium
      - INT32 outputs need 128 bytes per row against a 64-byte write port.
      - A skid buffer below the requantizer. Its credits are held from the
-       slot's fire to the line's grant, so it is sized for that loop plus one
-       tile of two-line rows (128 lines in the large build, on register-file
-       macros), not for the 2 x ARRAY lines of the plan.
-     - Top-level tests ``util_atb`` and ``util_atb_k64`` (``make -C dv/tb perf``) with INT32 output, and ``util_atb_k2a`` (small build, ``make test``) at K = 2 x ARRAY.
+       slot's fire to the line's grant, so it is sized for that loop rounded
+       up to a power of two, plus ``ARRAY + 4`` lines for two-line rows
+       (128 lines in the large build, on register-file macros), not for the
+       2 x ARRAY lines of the plan.
+     - Top-level tests ``util_atb`` and ``util_atb_k64`` (``make perf``, 99.4% and 96.1%) with INT32 output, and ``util_atb_k2a`` (small build, ``make test``) at K = 2 x ARRAY.
    * - 11
      - medium
      - The reference step with everything resident needed about 2.3 MiB.
@@ -165,3 +169,78 @@ Second review
      - The head and the interrupt cause are updated only after the status
        write's response.
      - Top-level test ``review_status_before_head`` (status writes answered 2,000 cycles late, six kinds of job end), and the Murphi models, whose variants that move the head at status issue fail.
+
+Third review
+------------
+
+The third review found no high-severity fault. Its findings are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 8 30 30 28
+
+   * - #
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - T1
+     - medium
+     - A DMA store or a vector op stopped or failed with scratchpad reads
+       still in flight. If the unit answered before those lines returned,
+       they would arrive ahead of the next op's lines and be taken as its
+       data. The specification did not say which happens.
+     - The specification now states that a stopped or failed unit answers
+       only after every read it requested has returned. The DMA's stop
+       waits for its line credits and the vector unit's stop for its read
+       queue to empty.
+     - Top-level tests ``preempt_streamed_store``, ``vec_table_reload_preempt``, ``rand_scenario`` and ``rand_aborts`` (stops against the real scratchpad with bank conflicts). The unit testbenches model a fixed read latency and cannot show it, and no assertion yet checks that no line arrives without a reservation.
+   * - T2
+     - medium
+     - ``dma_cp_rd_pending`` decides the end of a job's drain, and its
+       definition had changed (lines counted per class) without a place in
+       the DMA specification.
+     - Defined in ``doc/dma.rst`` beside ``dma_cp_wr_pending``.
+     - ``rand_scenario_s2`` and ``make soak`` (the drain fault it fixed), and the bound assertion ``a_drained_at_end``.
+   * - T3
+     - low
+     - The DMA answers an op and a control request, which the fence must
+       hold at the same time, while the note said one register per unit.
+     - The fence has a separate register for the control answer, and the
+       scratchpad note now says so.
+     - Every top-level test with a program preload passes its answer through the control register, and ``spad_port_contention`` preloads during a store. No test is known to hold both answers at once.
+   * - T4
+     - low
+     - The preemption section named one vector row as the work unit, while
+       a stop takes effect only at a group of four rows.
+     - One rule in the preemption section of ``doc/interface.rst``.
+     - ``vec_table_reload_preempt`` and the random tests, which compare ``next`` through the resumed results.
+   * - T5
+     - low
+     - The vector note allows in-place ops, and the interface specification
+       says any overlap of outputs and inputs outside the optimizer gives
+       undefined results.
+     - Not changed in this release. Programs keep outputs apart from
+       inputs, and the README lists the open point.
+     - not yet covered
+   * - T6
+     - low
+     - Row 10 described the skid size in a way that gives 256 lines, not
+       the 128 of the GEMM note, and cited a run not made on this tree.
+     - Row 10 now follows the GEMM note's sizing rule and cites the
+       ``make perf`` run on this tree.
+     - ``util_atb_k64`` in ``make perf`` (96.1%).
+   * - T7
+     - low
+     - The GEMM note still gave a fixed read latency of four cycles and a
+       checker that expects data exactly on time.
+     - The note now gives the in-order, at-least-``SPAD_RD_LAT`` contract
+       that the fetch checker tracks.
+     - ``snr_gemm_fetch_chk`` in every test with the GEMM.
+   * - T8
+     - low
+     - The DMA store's eight-line queue covers 32 cycles of read latency,
+       and bank conflicts can stretch a read to about 41, so a store slows
+       below 16 bytes a cycle under heavy conflicts.
+     - Not changed. The DMA note states the bound, and the README lists it.
+     - not yet covered

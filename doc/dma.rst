@@ -181,8 +181,12 @@ memory latency of 50 cycles.
 Lines go through a line queue of eight. Read data has no backpressure, so
 a line is requested only with a queue slot reserved for it. A line shared
 by the two bursts of a 4 KB split is read once for each. Nothing in the
-unit depends on the scratchpad read latency (``SPAD_RD_LAT``), which only
-has to stay well below the 32 beats that eight lines hold. W beats carry
+unit depends on the scratchpad read latency (``SPAD_RD_LAT``). Eight lines
+cover a latency of up to 32 cycles at full rate. Bank conflicts can stretch
+a read to about 41 cycles, and a store then runs below 16 bytes a cycle
+until the conflicts clear. A stopped store answers only after the lines of
+its dropped bursts have returned and been discarded, so no stale line
+reaches the next op. W beats carry
 full strobes, except the last beat of a row, whose strobes cover only the
 row's bytes.
 
@@ -288,6 +292,10 @@ Class status
 
 ``dma_cp_wr_pending[c]`` is high from the cycle a write burst of class
 ``c`` enters the AW register until its B response, status writes included.
+``dma_cp_rd_pending[c]`` is high from the cycle a read burst of class ``c``
+is taken for the AR register until its last R beat, and after that while
+any line of class ``c`` waits in the read engine's scratchpad write queue.
+Lines of the other class do not count.
 The sticky flags are set by any error response of their class's bursts,
 whichever op or request issued them, and a clear in the same cycle as a
 new error leaves the flag set. ``dma_cp_beat`` pulses once for every R or W

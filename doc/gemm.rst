@@ -136,7 +136,8 @@ Fetch and prefetch
 
 A fetch unit issues an entry only when its vector FIFO has room for it
 counting every entry already in flight, because the scratchpad returns read
-data four cycles after the grant with no backpressure. Zero entries take
+data in request order, at least ``SPAD_RD_LAT`` cycles after the port takes
+the request, with no backpressure. Zero entries take
 the same path without a request, so order is kept. The FIFO holds 16
 vectors, which covers the read latency, the response register and about
 ten cycles of bank conflicts.
@@ -431,8 +432,8 @@ checker                 checks
                         only read, the write port only writes with a mask, every
                         request inside the op's window, no request pending at
                         the response
-``snr_gemm_fetch_chk``  read data arrives exactly when expected, the FIFO always
-                        has room, reservations in range
+``snr_gemm_fetch_chk``  read data arrives only while a request is in flight,
+                        the FIFO always has room, reservations in range
 ``snr_corner_turn_chk`` the last row closes a block, output held until taken
 ``snr_gemm_slot_chk``   credits in range, rows taken only when present, one
                         capture row per slot, swaps only on activation slots

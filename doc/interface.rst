@@ -264,6 +264,10 @@ job that becomes ready during it starts after the flip or discard.
 
 Work units are one GEMM output tile, one vector row, one optimizer line
 group and one DMA burst that ends at a scratchpad line boundary or a row end.
+The vector unit runs its rows in groups of four and stops only where a
+group would start, so it stops at the next group boundary rather than the
+next row. A stopped or failed unit answers only after every scratchpad read
+it has requested has returned.
 
 Programs
 --------

@@ -123,8 +123,10 @@ reaches the command processor at least one cycle after the unit sent it,
 and only once every write of that op has been granted by its bank. Any op
 that waits on it, and a program fetch after a preload, then reads the new
 data. A unit answers once per op and gets no new op before its answer is
-passed on, so one register per unit is enough. The DMA write slice is also
-used by control traffic, so a DMA response can wait for unrelated preload
+passed on, so one register per unit is enough. The DMA also answers
+control requests (descriptor fetch, preload, status write) beside its op,
+so the fence keeps a second register for the control answer, and the two
+can be held at once. The DMA write slice is also used by control traffic, so a DMA response can wait for unrelated preload
 writes, which leave the slice within a few cycles each.
 
 Pipeline
