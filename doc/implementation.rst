@@ -128,8 +128,7 @@ timed in the routed check.
 Synthesis
 ---------
 
-Both builds were synthesized from the tree of this branch as it stood on
-the day of the runs, before the register slices on the scratchpad request
+Both builds were synthesized from the tree as it stood before the register slices on the scratchpad request
 ports and the area work on the GEMM, vector unit and optimizer.
 
 ==========  ==========  =======  ======  ============  ========  ========  =======
@@ -219,8 +218,8 @@ cross the scratchpad arbiter combinationally: the read line address is
 added, hashed to a bank in ``u_spad`` and arbitrated, and the resulting ready
 comes back to the optimizer's ``rd_group_q`` and to the address walkers of
 the stager and the vector unit, which advance on their own ready. These
-paths run between units that are far apart in a layout. A register slice on
-every scratchpad request port cuts them. It is being added to the RTL and
+paths run between units that are far apart in a layout. The register slice
+now on every scratchpad request port (``snr_spad_slice``) cuts them, and it
 was not in these runs.
 
 Layout
@@ -311,10 +310,16 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_cp_fetch``     2,754    0      +809.5    +73.9     +1,022.9  +28.2     pass
 ``small.snr_cp_ctl``       1,010    0      +845.2    +60.0     +1,035.2  +28.4     pass
 ``small.snr_cp_job``       2,119    0      +266.4    +43.5     +752.3    +27.0     pass
+``small.snr_cp_ctx``       17,300   0      +328.4    +54.1     +778.4    +29.3     pass
+``small.snr_dma_agen``     2,708    0      +44.1     +54.8     +664.8    +29.2     pass
+``small.snr_dma_ctl``      1,681    0      +1,066.8  +61.7     +1,128.3  +27.4     pass
+``small.snr_ram_sp``       2,004    0      +1,716.3  +68.4     +1,819.4  +29.1     pass
 =========================  =======  =====  ========  ========  ========  ========  =======
 
 Every figure comes from ``make pnr-<run>`` with four cores on a machine
-shared with other builds. Unrouted nets and total negative slack were zero
+shared with other builds. The runs took the tree before this release's
+unit changes, and the sources of the modules in the table have not changed
+since. Unrouted nets and total negative slack were zero
 in every run in the table. The tiny runs took 7 to 15 minutes each,
 ``small.snr_cp_fetch`` 25 minutes and ``small.snr_cp_stats`` 43 minutes.
 
@@ -324,17 +329,18 @@ The other runs that were started did not finish:
   detailed routing at 5.6 GB, with 1,017 violations left at 30% of the first
   pass.
 * ``small.snr_cp_ctx`` stopped in CTS on the earlier SDC (see Constraints).
-  Its second attempt was still in detailed routing when these notes were
-  written.
+  Its second attempt passed and is in the table.
 * ``small.snr_tvt_scan`` (6,324 port bits) and ``small.snr_ram_sp`` (a macro
   taller than the core) stopped in floorplan or pin placement before their
-  core utilization was set per run. ``small.snr_reset_sync`` first stopped in
+  core utilization was set per run. ``small.snr_ram_sp`` passed on its
+  second attempt. ``small.snr_reset_sync`` first stopped in
   detailed placement for the same reason and passed with a larger core.
 * ``small.snr_cp_seq`` was stopped in floorplan when the SDC changed.
 
-When these notes were written, the DMA control and address generator, the RAM wrapper, the overlap scan, the
-register file and the sequencer were queued to run next, two layouts at a
-time. The GEMM, vector, optimizer, scratchpad and DMA data-path runs were
+The DMA control and address generator and the RAM wrapper then passed, as
+the table shows. The overlap scan, the register file and the sequencer were
+still running or queued when this release was cut, and their results are
+not recorded. The GEMM, vector, optimizer, scratchpad and DMA data-path runs were
 left for the RTL that is being changed in those units.
 
 Gate-level checks
