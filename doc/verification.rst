@@ -431,6 +431,7 @@ A pair that no test reaches fails ``make coverage``. The directed tests
 alone reached 29 of the 51. With the random tests, 4 pairs were still
 missed (``arr_w``-``opt_r``, ``opt_r``-``cp_r``, ``dma_r``-``dma_w`` and
 ``dma_w``-``cp_r``), and ``spad_port_contention`` was written for them.
+With it, ``make coverage`` hits all 51.
 ``dma_r``-``dma_w`` needs a program preload during a store, because the DMA
 runs one op at a time and holds an op's answer until its writes have left
 their slice.

@@ -21,6 +21,7 @@ constexpr uint32_t kGradCount = 8192;  // INT32 elements, 512 lines
 constexpr uint16_t kDim = 64;  // GEMM M, N and K
 constexpr unsigned kVecOps = 400;
 constexpr unsigned kInferVecOps = 300;
+constexpr uint16_t kPasses = 3;  // runs of the training program's loop body
 
 }  // namespace
 
@@ -76,12 +77,19 @@ SNR_TEST(spad_port_contention, kGroupSmall | kGroupLarge, 20000000) {
   g.c = ref(gc, gemm_pitch, SNR_FMT_INT16);
   p.gemm(0, g);
 
-  // The load runs beside the optimizer and the GEMM, and again halfway
-  // through the vector ops, which read only lines the first loads wrote.
-  auto load_more = [&] { p.load(0, kEntryIn, kMore, SNR_LINE_BYTES, SNR_LINE_BYTES, more_rows, more, more_pitch); };
-  load_more();
+  // The load runs beside the optimizer and the GEMM. Both the load and the
+  // accumulate run again at each quarter of the vector ops, which read only
+  // lines the first loads wrote, and the whole run repeats, so the op fetch
+  // meets each of them often.
+  auto load_more = [&] {
+    return p.load(0, kEntryIn, kMore, SNR_LINE_BYTES, SNR_LINE_BYTES, more_rows, more, more_pitch);
+  };
+  const unsigned body = load_more();
   for (unsigned i = 0; i < kVecOps; ++i) {
-    if (i == kVecOps / 2) load_more();
+    if (i > 0 && i % (kVecOps / 4) == 0) {
+      load_more();
+      p.opt(0, o, SNR_OPF_FIRST);
+    }
     VecArgs v;
     v.fn = SNR_VEC_ADD;
     v.rows = 1;
@@ -91,6 +99,7 @@ SNR_TEST(spad_port_contention, kGroupSmall | kGroupLarge, 20000000) {
     v.r[3] = ref(vout + i % 64, 1, SNR_FMT_INT16, 8);
     p.vec(0, v);
   }
+  p.loop(0, static_cast<uint16_t>(body), kPasses);
 
   const uint8_t all = SNR_WAIT_DMA | SNR_WAIT_GEMM | SNR_WAIT_VEC | SNR_WAIT_OPT;
   p.store(all, kEntryOut, kOutAcc, SNR_LINE_BYTES, SNR_LINE_BYTES, grad_lines, acc, 1);
