@@ -145,6 +145,45 @@ for the small build (it took 79 minutes before the modules were shared) and
 43 minutes for the large one, 20 of them in ABC. Timing took 5 minutes
 (4.7 GB) for the small build and 10 minutes for the large one.
 
+``make synth-small`` ran again on the tree of this release, with the
+scratchpad request slices, the response fence and the area work in the
+GEMM, vector unit and optimizer:
+
+==============  ==========  =======  ======  ============  ========  ========  =======
+run             cells       flops    macros  area (um2)    WNS (ps)  TNS (ps)  failing
+==============  ==========  =======  ======  ============  ========  ========  =======
+``small``       1,269,725   150,211  49      284,552       +1,251.7  0         0
+==============  ==========  =======  ======  ============  ========  ========  =======
+
+The macros are 42 ``fakeram7_256x256`` and 7 ``fakeregfile_32x46``. The run
+itself reported 42, because ``syn/synth_timing.tcl`` then counted only the
+``fakeram`` macros. The script now counts both kinds.
+
+The worst paths no longer cross the scratchpad. They now run inside the
+command processor, from the training op FIFO's read pointer to the
+sequencer's op registers (+1,251.7 ps), from ``m_axi_arready`` into the DMA
+control's address register (+1,275.0 ps), and from the optimizer's line
+queues into the first stage of its lane multipliers (+1,319.7 ps). The units
+that changed compare as follows (small build, before and after):
+
+========================  ===================  ===================
+unit                      cells                flops
+========================  ===================  ===================
+``u_gemm/u_array``        268,782 to 250,083   26,700 to 17,977
+``u_gemm/u_stager``       46,066 to 48,607     7,425 to 7,740
+``u_opt``                 224,354 to 192,344   21,987 to 16,687
+``u_vec``                 337,283 to 350,933   39,092 to 41,525
+``u_spad``                220,536 to 215,032   29,558 to 34,596
+``u_dma``                 61,456 to 62,027     9,579 to 9,980
+``u_fence`` (new)         722                  722
+========================  ===================  ===================
+
+The array lost a third of its flops to the register-file skid buffer, and
+the optimizer a quarter to its direct result slots. The vector unit grew by
+its four per-row scalar slots and deeper read queue, and the scratchpad's
+write-data cut was outweighed by the request slices. The large build was not
+synthesized again.
+
 The large build linked flat needs about 17 GB in OpenSTA, going by the
 small build's 4.7 GB for 1.3 million cells. We stopped the flow's own
 database load at 5.6 GB after one minute, still growing, and OpenSTA alone

@@ -92,7 +92,7 @@ dict for {name count} $cell_count {
     continue
   }
   incr cells $count
-  if { [string match fakeram* $name] } {
+  if { [string match fake* $name] } {
     incr macros $count
   }
   set lib_cell [lindex [get_lib_cells */$name] 0]
