@@ -408,23 +408,27 @@ cells into the design modules that use them, keeping the design's own
 hierarchy. The RAM macro stays a black box for the project's model. Flops
 start from random values, as in the RTL tests.
 
-Neither check ran on this netlist. The Verilator build of the simulation
-netlist (97 MB, from 6.5 GB of yosys) was killed by the kernel at 7.5 GB
-when compiled in one piece, beside three layouts and other builds. Compiled
-unit by unit (``dv/gate/snr_gate.vlt``, ``--hierarchical``), its first pass
-reached 6 GB with no memory left on the machine, and we stopped it. The
-Icarus reset check needed 13.4 GB on the earlier flat netlist, and it was
-not started beside the layouts. It last passed on the netlist of the earlier
-small run (all 11 control outputs known and low in reset, and known after
-it).
+``make gate-reset`` passed on the netlist of this release (the second
+``make synth-small`` above): all 11 control outputs were known and low
+through reset and known for the 64 cycles after it, with ``awready``,
+``wready`` and ``arready`` high. The compile of the hierarchical netlist
+took a few minutes.
+
+``make gate-test`` has not run. The Verilator build of the earlier
+simulation netlist (97 MB, from 6.5 GB of yosys) was killed by the kernel at
+7.5 GB when compiled in one piece, beside three layouts and other builds.
+A second build, unit by unit (``dv/gate/snr_gate.vlt``, ``--hierarchical``),
+reached about 16 GB in three compiler processes and was stopped so that the
+coverage and CI runs could go on. It needs the machine to itself.
 
 What was not run
 ----------------
 
-* ``make synth-small`` ran end to end, synthesis and timing, with the
-  flow's database for timing. We then moved the timing to OpenSTA and ran
-  the target's new timing commands on the same netlist, which gave the same
-  cell count and slack. The target was not run again from a clean folder.
+* The first ``make synth-small`` ran end to end with the flow's database
+  for timing. We then moved the timing to OpenSTA and ran the target's new
+  timing commands on the same netlist, which gave the same cell count and
+  slack. The second ``make synth-small``, on the tree of this release, ran
+  end to end from a clean folder.
 * ``make synth-large`` ran its synthesis, and we stopped its database load
   for memory. The models and the top-level timing ran with the target's
   current commands on that netlist. The target was not run again from a
@@ -432,5 +436,5 @@ What was not run
 * ``make synth`` and ``make pnr`` as whole targets.
 * Most layout runs of ``PNR_RUNS``, every parent run, and so no layout of a
   top-level unit or of the top. The table above lists what finished.
-* ``make gate``, both checks (see above).
+* ``make gate-test`` (see above), and so ``make gate`` as a whole.
 * Hold and the routed checks of the large build, which has no layout run.

@@ -29,7 +29,7 @@ and a commit flips every updated tensor to its new version in one cycle.
    +----+-----+       |             |                          |
         |             |             |                          |
    +----v-------------v-------------v--------------------------v--+
-   |     scratchpad: 16 banks of 64-byte lines, 10 requesters     |
+   |  scratchpad: 10 sliced request ports, 16 banks of 64-byte lines |
    +--------------------------------------------------------------+
 ```
 
@@ -59,18 +59,33 @@ lines. The top module is `snr_npu_top`.
   4 KB, 16 read and 16 write bursts in flight, WSTRB tails, per-class error
   flags and outstanding counts, and a control port for descriptors, status
   words and program preload.
-- Scratchpad of 16 single-port banks with an XOR-folded bank hash,
-  round-robin grant per bank, fixed read latency and read-modify-write for
-  partial lines, on the ASAP7 fakeram macros.
+- Scratchpad of 16 single-port banks with an XOR-folded bank hash, a
+  two-entry request slice with registered ready on every port, round-robin
+  grant per bank, in-order reads and read-modify-write for partial lines,
+  on the ASAP7 fakeram macros. A unit's op response waits until its writes
+  have left their slice.
 - GEMM in A x B, A^T x B and A x B^T at full rate through double-buffered
-  corner turns, INT8 operands with shift, 48-bit accumulation and pipelined
-  requantization with saturation.
+  corner turns, INT8 operands with shift, 48-bit accumulation, pipelined
+  requantization with saturation, flop enables tied to valid data in the
+  array, and an INT32 output skid on register-file macros that runs at full
+  rate from K = 2 x ARRAY.
 - Vector unit with per-class double-buffered interpolated tables (exp,
   reciprocal, rsqrt, GELU with derivative), causal softmax forward and
   backward, LayerNorm forward and backward, GELU, MSE gradient with a
-  saturating 64-bit loss register, and elementwise ops.
+  saturating 64-bit loss register, and elementwise ops. Rows run in groups
+  of four, so one row's scalar math overlaps the other rows' passes.
 - Optimizer with gradient accumulation and SGD with momentum, INT16 working
-  copy, gradient norm and step-invalid flags.
+  copy, gradient norm and step-invalid flags, at eight cycles per 32-element
+  group.
+
+The testbench is a C++ Verilator harness around a transaction-level C++
+model written from the specification, with an AXI4 memory that adds random
+latency, backpressure and error responses. Besides the directed tests, a
+random program generator builds programs of every op kind with wait masks
+drawn from the ops' scratchpad footprints, so all four units run at once,
+and a scenario layer adds inference doorbells, aborts, bus errors,
+configuration writes and resets at random cycles. Every scratchpad and
+memory byte, status word and register is compared with the model.
 
 The interface, registers, op formats and arithmetic are specified in
 `doc/interface.rst`. The C register header is `sw/snr_npu_regs.h`.
@@ -84,15 +99,16 @@ Yosys with read_slang, g++ and Python 3 with NumPy.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | model self-tests, reference-layer checks, the step program on the model, unit testbenches, top-level tests (small build) |
+| `make test` | model self-tests, reference-layer checks, the step program on the model, unit testbenches, top-level tests (small build), including the random programs at fixed seeds |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make coverage` | line, branch and cover-point coverage of every testbench |
+| `make soak SEEDS=N` | the random top-level tests at seeds 1 to N (outside CI) |
 | `make model` | Murphi models of the commit, abort and preemption protocol (outside CI) |
-| `make perf` | utilization and inference-latency runs on the large build (outside CI) |
+| `make perf` | utilization, inference latency, DMA bandwidth, vector and optimizer rates on the large build (outside CI) |
 | `make grad` | one step's gradients on the model against the NumPy float64 layer (outside CI) |
 | `make train20` | twenty steps of the reference layer on the large build against the model (outside CI) |
-| `make synth`, `make pnr`, `make gate` | ASAP7 synthesis, layout and the gate-level reset check (outside CI) |
+| `make synth-small`, `make synth-large`, `make pnr`, `make gate` | ASAP7 synthesis, layout runs and the gate-level checks (`gate-reset`, `gate-test`), outside CI |
 
 CI runs `.ci/run`, which installs its packages and runs lint, elab, test,
 mutants, formal and coverage.
@@ -102,61 +118,119 @@ mutants, formal and coverage.
 | figure | target | measured | make target |
 |---|---|---|---|
 | array utilization, 512 x 512 x 512, A x B (INT16 x INT8) | at least 85% | 95.7% | `make perf` |
-| array utilization, 512 x 512 x 512, A x B^T (INT16 x INT8) | at least 85% | 95.7% | `make perf` |
-| array utilization, 512 x 512 x 512, A^T x B (INT16, INT32 out) | at least 85% | 99.5% | `make perf` |
-| first inference DMA after its doorbell, training GEMM with K = 4,096 in flight | within 5,000 cycles | 124 cycles | `make perf` |
-| the same, doorbell during the shadow write-back | within 5,000 cycles | 316 cycles | `make perf` |
-| the same, doorbell around the commit flip (nine times) | within 5,000 cycles | 305 cycles at worst | `make perf` |
+| array utilization, 512 x 512 x 512, A x B^T (INT16 x INT8) | at least 85% | 95.6% | `make perf` |
+| array utilization, 512 x 512 x 512, A^T x B (INT16, INT32 out) | at least 85% | 99.4% | `make perf` |
+| array utilization, 512 x 512 x 64 (K = 2 x ARRAY), A^T x B, INT32 out | full rate from K = 2 x ARRAY | 96.1% | `make perf` |
+| first inference DMA after its doorbell, training GEMM with K = 4,096 in flight | within 5,000 cycles | 115 cycles | `make perf` |
+| the same, doorbell during the shadow write-back | within 5,000 cycles | 327 cycles | `make perf` |
+| the same, doorbell around the commit flip (nine times) | within 5,000 cycles | 326 cycles at worst | `make perf` |
+| DMA, long contiguous loads and stores, memory latency 50 and 200 cycles | near 16 bytes a cycle | 15.9 and 15.6 bytes a cycle both ways | `make perf` |
+| DMA, 2-D moves with rows of 64 B, 256 B and 4 KB, latency 50 | near 16 bytes a cycle | 15.9 bytes a cycle, all row sizes, both ways | `make perf` |
+| DMA, 2-D moves with rows of 64 B, latency 200 | what 16 bursts cover (5.12 bytes a cycle) | 4.96 (loads), 4.93 (stores) | `make perf` |
+| DMA, loads and stores at the same time | 16 bytes a cycle each way | 15.9 bytes a cycle in all (see known issues) | `make perf` |
+| DMA, 16 ops of 4 KB one after another, latency 50 and 200 | near 16 bytes a cycle | 12.8 and 8.7 bytes a cycle (see known issues) | `make perf` |
+| optimizer update and accumulate, cycles per 32-element group | about 8 | 8.00 in steady state | `make perf` |
+| vector unit, cycles per element on rows of 64, 256 and 1,024, large build (one chunk a cycle in brackets) | near one chunk a cycle | softmax 0.391, 0.198, 0.190 (0.188); softmax backward 0.196, 0.136, 0.130 (0.125); LayerNorm 0.528, 0.230, 0.223 (0.188); LayerNorm backward 0.384, 0.203, 0.192 (0.125) | `make perf` |
+| cycles of one reference-layer step, large build | close to the array's own 0.7 M cycles | 1.63 M cycles (2.46 M before the step program overlapped its units), MAC-active 34.6%, DMA busy 75.8% | `make train20` |
 | one step's gradients against NumPy float64, every trainable tensor | at most 2^-7 normalized error | 2^-8.97 at worst (model) | `make grad` |
 | one training step of the mini case (T = 32, D = 64) on the RTL | bit for bit with the model | matches | `make test` (`step_mini`) |
-| twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | 20 of 20 steps match, loss down 41.6%, inference first load 81 to 412 cycles after its doorbell | `make train20` |
-| RTL line and branch coverage | 90% | 99.9% lines, 99.0% branches | `make coverage` |
+| twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | 20 of 20 steps match, loss down 41.6%, inference first load 96 to 415 cycles after its doorbell | `make train20` |
+| random top-level programs of both classes with preemption, aborts, bus errors, configuration writes and reset | every run matches the model | 40 of 40 runs (4 tests, seeds 1 to 10) | `make soak SEEDS=10` |
+| RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.9% lines, 99.0% branches, 123 of 123 cover statements hit | `make coverage` |
 | mutants | every one caught, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 18 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
-| small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +558 ps, 1.26 M cells | `make synth-small` |
-| large scratchpad alone, synthesis at WC | no negative slack at 3,125 ps | +352 ps | `make synth-large.snr_spad` |
-| DMA op engine, routed at WC and BC | routed, no DRC, no negative slack | routed, 0 DRC, setup +544 ps, hold +30 ps | `make pnr-small.snr_dma_op` |
+| small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,251.7 ps, 1,269,725 cells, 150,211 flops (+577.9 ps before the scratchpad request slices) | `make synth-small` |
+| large build, synthesis at WC, whole | no negative slack at 3,125 ps | +707.9 ps, 4,931,007 cells, 493,515 flops (RTL before the slices) | `make synth-large` |
+| gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after | `make gate-reset` |
+| modules routed at WC and BC | every net routed, no DRC, no negative slack | 12 of 49 runs pass, worst setup +44.1 ps (DMA address generator) | `make pnr-<run>` |
 
-The gradient figure is measured on the reference model. The RTL matches the
-model bit for bit on the mini step and on all twenty steps of the reference
-layer. A reference step takes about 2.46 million cycles, and `make train20`
-ran for 88 minutes here. The figures of `make synth`,
-`make pnr` and `make gate` and what was not run are in
+The large-build synthesis ran on the RTL before the scratchpad request
+slices and the area work, and its worst paths crossed the scratchpad
+arbiter as the small build's did before the slices. With the slices, the
+small build's worst paths run inside the command processor, the DMA and the
+optimizer, with 1.25 ns to spare before placement.
+
+The step figures come from the step test's own statistics samples. The
+DMA bandwidth, vector and optimizer rates are in `doc/dma.rst`,
+`doc/vector_unit.rst` and `doc/optimizer.rst`, and the synthesis and
+layout figures with what was not run in `doc/implementation.rst`.
+
+Layout runs module by module. `PNR_RUNS` in the Makefile lists 49 runs that
+together hold every RTL module except the top-level glue, at the small
+build's parameters or at the reduced sizes given in
 `doc/implementation.rst`.
-
-Layout runs unit by unit. The small build is 1.26 million cells after
-synthesis and every top-level unit is over 40,000 cells, so the units need
-reduced sizes or a further split before `make pnr` can take them.
 
 ## Known issues
 
-- A reference-layer step takes about 2.46 million cycles on the large
-  build, about five times a budget of roughly 450,000. The units mostly run
-  one after another (DMA busy 56%, GEMM 29%, vector 23%, optimizer 3%), so
-  the step program's scheduling rather than the RTL sets the figure.
-- The large build was not synthesized whole. Mapping a PE takes about 8.5 s
-  here, so the 1,024-PE array alone needs hours. Only the large scratchpad
-  was synthesized.
-- No top-level unit was laid out. Routed results exist only for the DMA op
-  engine and the round-robin arbiter.
-- The worst paths after synthesis run from a unit's scratchpad request
-  through the bank arbiter back to its ready (optimizer and stager address
-  walkers, +558 ps before placement). They are likely to fail first after
-  placement, and a register slice on each scratchpad request port would cut
-  them.
-- INT32 GEMM outputs run at full rate from K of about 4 x ARRAY rather than
-  from 2 x ARRAY, which the 2 x ARRAY skid buffer was sized for (K = 64
-  gives 73% in the large build), because skid-buffer credits return only
-  after the output pipeline.
-- The vector unit waits 10 to 30 cycles at each pass boundary for the row's
-  scalars, so a micro-batch of the reference layer takes about 120,000
-  vector cycles against a budget of 70,000 to 110,000.
-- The optimizer takes 11.7 cycles per 32-element group on an update, where
-  its arithmetic alone would allow about 8.
+- A reference-layer step takes 1.63 million cycles on the large build,
+  against about 0.7 million cycles of array work. The DMA sets it: a step
+  moves 15.2 MB (9.0 MB of it activations spilled to memory and read back)
+  at about 12.3 bytes per DMA busy cycle. The step and the twenty-step run
+  were measured on the RTL before the scratchpad request slices and the
+  unit throughput changes of this release.
+- The command processor gives the DMA one op at a time and a store answers
+  only at its last write response, so a load and a store never overlap
+  (15.9 bytes a cycle in all instead of 16 each way) and each op waits out
+  one memory latency (16 ops of 4 KB: 12.8 bytes a cycle at a latency of 50,
+  8.7 at 200). `perf_dma_load`, `perf_dma_store` and `perf_dma_both` fail
+  their bound in `make perf` on these cases. A second DMA op slot, or
+  separate load and store units in the wait mask, would need an
+  architecture change and its review.
+- The vector unit's per-row scalar math handles one row at a time, so rows
+  of 64 elements in the large build run 1.6 to 3.1 times slower than one
+  chunk a cycle. LayerNorm forward's last pass needs 1.5 read lines a cycle
+  against one. The vector cycles of a reference micro-batch were not
+  measured again.
+- A stop reaches the vector unit only at a boundary of four rows, and a
+  stopped DMA store can run one burst longer than before, because a queued
+  burst that continues a line after a 4 KB split is sent whole.
+- The large build was synthesized on the RTL before the scratchpad request
+  slices and the area work, and not again since. It was timed with the PE,
+  requantizer, column accumulator, vector lane and bank controller as
+  Liberty models, because OpenSTA needs about 17 GB to link it flat.
+- Flop arrays over 4,096 bits remain in the vector unit's read response
+  queue (4,608 bits at the new read latency), the large build's two GEMM
+  operand FIFOs (16 x 513 bits each) and its 32 x 32 x 16 corner-turn
+  buffer. They belong behind `snr_ram_1r1w`.
+- Area fell less than hoped. The small build went from 1,299,208 to
+  1,269,725 cells and from 155,325 to 150,211 flops: the array lost a third
+  of its flops and the optimizer a quarter, but the vector unit's per-row
+  scalar slots and the scratchpad request slices added cells.
+- Layout: 12 of the 49 runs of `PNR_RUNS` pass. `small.snr_dma_rd` ran out
+  of memory in detailed routing, and the whole units, the GEMM at ARRAY = 2
+  and the top-level glue were not laid out.
+- The gate-level top-level test (`make gate-test`) has not run. Its
+  Verilator build of the small netlist was killed for memory at 7.5 GB
+  beside layouts, and a second, module-by-module build reached 16 GB and
+  was stopped so that other checks could run. The reset check from X
+  (`make gate-reset`) passes on the netlist of this release.
+- The register-file macro path of `snr_ram_1r1w` ran only by hand (GEMM
+  unit testbench with `SNR_ASAP7` and the project's macro models), and the
+  models assume active-high enables and write mask.
+- The array's flop enables are checked only through results. No test
+  counts toggles, so an enable stuck on would pass.
+- The GEMM output skid holds 128 lines (large) and 32 (small) rather than
+  the plan's 2 x ARRAY, because the credits must cover the array pipeline,
+  which cannot stall. `doc/design_review.rst` records the change.
+- The scratchpad response fence (`snr_spad_fence`) has no unit test. The
+  top-level tests exercise it.
+- Two points of the specification are open, found by the random test: which
+  op index a late write error reports (the store or the END or COMMIT that
+  follows), and what the outputs of ops stopped part way by an error hold.
+  The test accepts either.
+- The random tests never landed an abort or a doorbell in a commit's drain
+  and flip (the directed `abort_commit_sweep`, `protocol_infer_at_commit`
+  and `latency_commit` cover them). After an abort, error or reset they do
+  not compare LOSS, NORM, STEP_FLAGS, TABLE_STATUS, ERR_INFO, the active
+  configuration and the statistics. They ran on the small build only.
+- The vector note allows in-place ops, while `doc/interface.rst` leaves
+  any overlap of outputs and inputs outside the optimizer undefined. The
+  programs keep them apart, and the point is open.
+- The DMA store's line queue covers 32 cycles of scratchpad read latency,
+  and bank conflicts can stretch a read to about 41, so a store runs below
+  16 bytes a cycle while heavy conflicts last.
 - Mutant 32 (command processor) is waived on an argument, not proved
   equivalent (see `doc/mutants.rst`).
-- A shadow configuration write in the exact cycle a training job starts is
-  forwarded by the design, but no test provokes that cycle.
 - Statistics and register polish beyond the counters listed in
   `doc/interface.rst` are not built.
 
