@@ -77,42 +77,47 @@ and utilization figures themselves come only from ``make -C dv/tb perf``.
 Results
 -------
 
-Two clean runs of ``make coverage`` on the shared 8-core machine, with two
-benches at a time and four compile jobs each, took 4 min 38 s (load average
-7 to 12 from other jobs) and 8 min 1 s (load average 14 to 17). Both ended
-with 62 passed, 0 failed and the figures below.
+The last clean run of ``make coverage`` on the shared 8-core machine, with
+four benches at a time, ended with 64 passed, 0 failed and the figures
+below.
 
 ========  =============  ========  =============  ========
 unit      lines                    branches
 ========  =============  ========  =============  ========
-common    41 / 41        100.0%    32 / 32        100.0%
-cp        687 / 689      99.7%     242 / 246      98.4%
-dma       441 / 441      100.0%    186 / 188      98.9%
-gemm      610 / 610      100.0%    201 / 202      99.5%
-opt       382 / 382      100.0%    118 / 118      100.0%
-spad      74 / 74        100.0%    24 / 24        100.0%
+common    49 / 49        100.0%    37 / 38        97.4%
+cp        689 / 689      100.0%    242 / 246      98.4%
+dma       468 / 468      100.0%    192 / 194      99.0%
+gemm      697 / 697      100.0%    247 / 250      98.8%
+opt       405 / 405      100.0%    136 / 136      100.0%
+spad      128 / 132      97.0%     44 / 44        100.0%
 tvt       213 / 213      100.0%    85 / 86        98.8%
-vec       973 / 974      99.9%     328 / 332      98.8%
-total     3421 / 3424    99.9%     1216 / 1228    99.0%
+vec       1038 / 1038    100.0%    342 / 344      99.4%
+total     3687 / 3691    99.9%     1325 / 1338    99.0%
 ========  =============  ========  =============  ========
 
-All 44 rows of the cover-point list were hit, and all 71 cover statements in
-``rtl/check``. The points not hit are printed by the target. At this run
-they were:
+All 46 rows of the cover-point list were hit, and all 123 cover statements
+in ``rtl/check``, among them the bank conflicts of the 45 pairs of
+scratchpad ports and the 6 pairs of busy units. The points not hit are
+printed by the target. At this run they were:
 
-* ``snr_cp_job``: an abort taken in ``JOB_SETUP``, a job that waits in
-  ``JOB_SETUP`` for its context, and a read error flag at the end of a job
-  that reached END or COMMIT (the ``ERR_RD_RESP`` arm of the end check).
+* ``snr_spad_fence``: the four arms of the function that maps a unit to its
+  write port. Verilator counts the lines of a function called only in
+  constant expressions as not run.
+* ``snr_ram_1r1w``: the write-mask arm of the macro model, which the
+  testbenches do not build.
+* ``snr_cp_job``: a job that waits in ``JOB_SETUP`` for its context, and a
+  read error flag at the end of a job that reached END or COMMIT (the
+  ``ERR_RD_RESP`` arm of the end check).
 * ``snr_cp_regs``: writes to ``TT_BASE0_HI`` and ``TT_BASE1_HI`` without
   byte lane 0.
 * ``snr_dma_op``: the table not ready for a request, and a footprint past
   40 bits.
-* ``snr_gemm_slot``: a row that needs two lines of credit.
+* ``snr_gemm_out`` and ``snr_gemm_slot``: the arms for output rows of two
+  lines, which only INT32 rows of the large build need.
 * ``snr_tvt``: an absolute write request. The DMA refuses absolute stores
   with ``ERR_BAD_OP`` before they reach the table, so this arm is reached
   only by the table's own interface.
-* ``snr_vec_norm``: the ``default`` arm of the per-function scalar update,
-  and back-pressure on the rstd store and rstd line.
+* ``snr_vec_norm``: back-pressure on the rstd store.
 * ``snr_vec_walk``: an op whose start row is at or past its row count.
 
 What was run and what was not

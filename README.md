@@ -131,10 +131,10 @@ mutants, formal and coverage.
 | DMA, 16 ops of 4 KB one after another, latency 50 and 200 | near 16 bytes a cycle | 12.8 and 8.7 bytes a cycle (see known issues) | `make perf` |
 | optimizer update and accumulate, cycles per 32-element group | about 8 | 8.00 in steady state | `make perf` |
 | vector unit, cycles per element on rows of 64, 256 and 1,024, large build (one chunk a cycle in brackets) | near one chunk a cycle | softmax 0.391, 0.198, 0.190 (0.188); softmax backward 0.196, 0.136, 0.130 (0.125); LayerNorm 0.528, 0.230, 0.223 (0.188); LayerNorm backward 0.384, 0.203, 0.192 (0.125) | `make perf` |
-| cycles of one reference-layer step, large build | close to the array's own 0.7 M cycles | 1.63 M cycles (2.46 M before the step program overlapped its units), MAC-active 34.6%, DMA busy 75.8% | `make train20` |
+| cycles of one reference-layer step, large build | no figure in the requirements; the array's own busy time, about 0.7 M, is the floor | 1.63 M cycles (2.46 M before the step program overlapped its units), MAC-active 34.6%, DMA busy 75.8%, on the RTL before this release's unit changes | `make train20` |
 | one step's gradients against NumPy float64, every trainable tensor | at most 2^-7 normalized error | 2^-8.97 at worst (model) | `make grad` |
 | one training step of the mini case (T = 32, D = 64) on the RTL | bit for bit with the model | matches | `make test` (`step_mini`) |
-| twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | 20 of 20 steps match, loss down 41.6%, inference first load 96 to 415 cycles after its doorbell | `make train20` |
+| twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | 20 of 20 steps match, loss down 41.6%, inference first load 96 to 415 cycles after its doorbell, on the RTL before this release's unit changes | `make train20` |
 | random top-level programs of both classes with preemption, aborts, bus errors, configuration writes and reset | every run matches the model | 40 of 40 runs (4 tests, seeds 1 to 10) | `make soak SEEDS=10` |
 | RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.9% lines, 99.0% branches, 123 of 123 cover statements hit | `make coverage` |
 | mutants | every one caught, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
