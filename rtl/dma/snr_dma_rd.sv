@@ -224,11 +224,17 @@ module snr_dma_rd
   end
 
   // SCRATCHPAD WRITES
+  // The class of every queued line rides with it, so one class's lines
+  // never hold the other class pending.
+  typedef struct packed {
+    job_class_e cls;
+    spad_req_t  req;
+  } spad_entry_t;
+
   spad_req_t                              spad_req;
+  spad_entry_t                            spad_in;
+  spad_entry_t                            spad_out;
   logic      [$clog2(SPAD_W_DEPTH+1)-1:0] spad_count;
-  logic                                   spad_cls_ready;
-  logic                                   spad_cls_valid;
-  logic      [$clog2(SPAD_W_DEPTH+1)-1:0] spad_cls_count;
 
   always_comb begin
     spad_req       = '0;
@@ -238,46 +244,32 @@ module snr_dma_rd
     spad_req.data  = line_data;
   end
 
+  assign spad_in = '{cls: head.cls, req: spad_req};
+
   snr_fifo #(
       .DEPTH(SPAD_W_DEPTH),
-      .T    (spad_req_t)
+      .T    (spad_entry_t)
   ) u_spad_w (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (r_take && emit),
       .in_ready (spad_in_ready),
-      .in_data  (spad_req),
+      .in_data  (spad_in),
       .out_valid(dma_spad_w_req_valid),
       .out_ready(spad_dma_w_req_ready),
-      .out_data (dma_spad_w_req),
+      .out_data (spad_out),
       .count    (spad_count)
   );
 
+  assign dma_spad_w_req = spad_out.req;
+
   assign spad_w_idle = (spad_count == '0);
 
-  // The class of every queued line rides beside it, so one class's lines
-  // never hold the other class pending.
   localparam int unsigned SPAD_COUNT_W = $clog2(SPAD_W_DEPTH + 1);
 
-  logic       spad_pop;
-  job_class_e spad_cls;
+  logic spad_pop;
 
   assign spad_pop = dma_spad_w_req_valid && spad_dma_w_req_ready;
-
-  snr_fifo #(
-      .DEPTH(SPAD_W_DEPTH),
-      .T    (job_class_e)
-  ) u_spad_w_cls (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (r_take && emit),
-      .in_ready (spad_cls_ready),
-      .in_data  (head.cls),
-      .out_valid(spad_cls_valid),
-      .out_ready(spad_pop),
-      .out_data (spad_cls),
-      .count    (spad_cls_count)
-  );
 
   // EVENTS
   assign data_beat = r_take && (head.kind == KIND_DATA);
@@ -315,7 +307,7 @@ module snr_dma_rd
     logic [SPAD_COUNT_W-1:0] line_count_q;
 
     assign line_push = r_take && emit && (head.cls == job_class_e'(c));
-    assign line_pop  = spad_pop && (spad_cls == job_class_e'(c));
+    assign line_pop  = spad_pop && (spad_out.cls == job_class_e'(c));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -331,7 +323,6 @@ module snr_dma_rd
   // Responses come back in order on ID 0, so the ID and RLAST carry nothing
   // that the tracking queue does not already hold.
   logic unused_r;
-  assign unused_r = ^{m_axi_rid, m_axi_rlast, m_axi_rresp[0], chosen.lines, track_count, spad_cls_ready,
-                      spad_cls_valid, spad_cls_count};
+  assign unused_r = ^{m_axi_rid, m_axi_rlast, m_axi_rresp[0], chosen.lines, track_count};
 
 endmodule
