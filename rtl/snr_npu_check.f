@@ -2,6 +2,7 @@ check/snr_reset_sync_chk.sv
 check/snr_ram_sp_chk.sv
 check/snr_ram_1r1w_chk.sv
 check/snr_fifo_chk.sv
+check/snr_fifo_ram_chk.sv
 check/snr_rr_arb_chk.sv
 check/snr_spad_chk.sv
 check/snr_spad_fence_chk.sv

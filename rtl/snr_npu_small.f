@@ -10,6 +10,7 @@ common/snr_reset_sync.sv
 common/snr_ram_sp.sv
 common/snr_ram_1r1w.sv
 common/snr_fifo.sv
+common/snr_fifo_ram.sv
 common/snr_rr_arb.sv
 spad/snr_spad_slice.sv
 spad/snr_spad_bank.sv

@@ -171,7 +171,7 @@ module snr_gemm_fetch
   assign fifo_in.last = meta_q.last;
   assign fifo_in.data = widened;
 
-  snr_fifo #(
+  snr_fifo_ram #(
       .DEPTH(DEPTH),
       .T    (vec_entry_t)
   ) u_fifo (

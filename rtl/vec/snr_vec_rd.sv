@@ -219,7 +219,7 @@ module snr_vec_rd
   logic [   USED_W-1:0] data_count;
   logic [   USED_W-1:0] tag_count;
 
-  snr_fifo #(
+  snr_fifo_ram #(
       .DEPTH(RD_DEPTH),
       .WIDTH(LINE_BITS)
   ) u_data_fifo (

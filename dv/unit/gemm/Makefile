@@ -18,6 +18,7 @@ SPAD_BYTES  := $(SPAD_$(BUILD))
 RTL := \
   rtl/common/snr_pkg.sv \
   rtl/common/snr_fifo.sv \
+  rtl/common/snr_fifo_ram.sv \
   rtl/common/snr_rr_arb.sv \
   rtl/common/snr_ram_sp.sv \
   rtl/common/snr_ram_1r1w.sv \
@@ -39,6 +40,7 @@ RTL := \
   rtl/gemm/snr_gemm_ctl.sv \
   rtl/gemm/snr_gemm.sv \
   rtl/check/snr_fifo_chk.sv \
+  rtl/check/snr_fifo_ram_chk.sv \
   rtl/check/snr_rr_arb_chk.sv \
   rtl/check/snr_ram_sp_chk.sv \
   rtl/check/snr_ram_1r1w_chk.sv \

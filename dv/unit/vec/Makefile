@@ -18,7 +18,9 @@ SOURCES := \
   $(RTL)/common/snr_pkg.sv \
   $(RTL)/vec/snr_vec_pkg.sv \
   $(RTL)/common/snr_ram_sp.sv \
+  $(RTL)/common/snr_ram_1r1w.sv \
   $(RTL)/common/snr_fifo.sv \
+  $(RTL)/common/snr_fifo_ram.sv \
   $(RTL)/common/snr_rr_arb.sv \
   $(RTL)/vec/snr_vec_mul.sv \
   $(RTL)/vec/snr_vec_tidx.sv \
@@ -33,6 +35,8 @@ SOURCES := \
   $(RTL)/vec/snr_vec_ctrl.sv \
   $(RTL)/vec/snr_vec.sv \
   $(RTL)/check/snr_fifo_chk.sv \
+  $(RTL)/check/snr_fifo_ram_chk.sv \
+  $(RTL)/check/snr_ram_1r1w_chk.sv \
   $(RTL)/check/snr_rr_arb_chk.sv \
   $(RTL)/check/snr_ram_sp_chk.sv \
   $(RTL)/check/snr_vec_chk.sv \
