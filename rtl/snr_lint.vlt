@@ -7,3 +7,5 @@ lint_off -rule UNUSEDPARAM -file "*/snr_pkg.sv"
 lint_off -rule SYNCASYNCNET -file "*/snr_reset_sync.sv"
 // The reset synchronizer's checker samples the raw reset in its assertions.
 lint_off -rule SYNCASYNCNET -file "*/snr_npu_top.sv" -match "*rst_n*"
+// The RAM wrapper's BANK parameter only selects macros in the ASAP7 build.
+lint_off -rule UNUSEDPARAM -file "*/snr_ram_1r1w.sv" -match "*BANK*"

@@ -1,4 +1,4 @@
-// Assertions for snr_corner_turn: blocks close on the last row and outputs hold.
+// Assertions for snr_corner_turn: blocks close on the last row, columns match a shift square, outputs hold.
 module snr_corner_turn_chk #(
     parameter  int unsigned N     = 8,
     parameter  int unsigned W     = 16,
@@ -11,6 +11,10 @@ module snr_corner_turn_chk #(
     input logic             in_valid,
     input logic             in_ready,
     input logic             in_last,
+    input logic [VEC_W-1:0] in_data,
+    input logic             shift,
+    input logic             across,
+    input logic [VEC_W-1:0] column,
     input logic [  LOG-1:0] count,
     input logic             flushing,
     input logic             holding,
@@ -33,6 +37,38 @@ module snr_corner_turn_chk #(
   a_out_hold :
   assert property (out_valid && !out_ready |=> clear || (out_valid && $stable(out_data)));
 
+  // SHIFT SQUARE
+  // A square of registers that shifts rows in and columns out, with its
+  // direction alternating per block, gives every column the RTL must send.
+  logic [    W-1:0] shadow_q      [N][N];
+  logic [VEC_W-1:0] shadow_fill;
+  logic [VEC_W-1:0] shadow_column;
+
+  assign shadow_fill = flushing ? '0 : in_data;
+
+  always_ff @(posedge clk) begin
+    if (shift) begin
+      for (int r = 0; r < N; r++) begin
+        for (int c = 0; c < N; c++) begin
+          if (across) begin
+            shadow_q[r][c] <= (c == 0) ? shadow_fill[r*W+:W] : shadow_q[r][c-1];
+          end else begin
+            shadow_q[r][c] <= (r == 0) ? shadow_fill[c*W+:W] : shadow_q[r-1][c];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < N; e++) begin
+      shadow_column[e*W+:W] = across ? shadow_q[N-1-e][N-1] : shadow_q[N-1][N-1-e];
+    end
+  end
+
+  a_column :
+  assert property (shift && holding |-> column == shadow_column);
+
 endmodule
 
 bind snr_corner_turn snr_corner_turn_chk #(
@@ -45,6 +81,10 @@ bind snr_corner_turn snr_corner_turn_chk #(
     .in_valid (in_valid),
     .in_ready (in_ready),
     .in_last  (in_last),
+    .in_data  (in_data),
+    .shift    (shift),
+    .across   (across_q),
+    .column   (column),
     .count    (count_q),
     .flushing (flushing_q),
     .holding  (holding_q),

@@ -2,6 +2,8 @@
 module snr_ram_1r1w #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 64,
+    // A bank of a larger array goes to a macro whatever its own size.
+    parameter  bit          BANK   = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -16,7 +18,7 @@ module snr_ram_1r1w #(
 
 `ifdef SNR_ASAP7
   localparam int unsigned MACRO_MAX_BITS = 4096;  // larger arrays go to macros
-  localparam bit USE_MACRO = (DEPTH * WIDTH) > MACRO_MAX_BITS;
+  localparam bit USE_MACRO = BANK || ((DEPTH * WIDTH) > MACRO_MAX_BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
