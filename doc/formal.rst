@@ -53,6 +53,12 @@ machine's load average above 40, and are the longest of the list.
      - abc pdr
      - unbounded
      - 1 s each
+   * - ``fifo_ram.d3_prove``, ``d4_prove``, ``d5_prove``
+     - ``snr_fifo_ram`` on its RAM side beside ``snr_fifo``, depth 3, 4 and 5,
+       2-bit data
+     - abc pdr
+     - unbounded
+     - 5 s, 18 s, 65 s
    * - ``rr_arb.n3_prove``, ``n10_prove``
      - ``snr_rr_arb``, 3 and 10 requesters
      - abc pdr
@@ -85,6 +91,7 @@ machine's load average above 40, and are the longest of the list.
      - 10 s
 
 Each prove task has a cover task beside it (``fifo.d3_cover``,
+``fifo_ram.d4_cover``,
 ``rr_arb.n3_cover``, ``rr_arb.n10_cover``, ``spad.cover``, ``tvt.cover``,
 ``cp_seq.cover``, ``cp.cover``) that must reach every cover statement of the
 wrapper within its depth (10 to 40 cycles). The covers show that the
@@ -111,6 +118,16 @@ Properties
   ahead of it, and with its own data. It is at the head, valid and unchanged,
   from the moment they are gone. With any element choosable, nothing is lost,
   duplicated or reordered.
+
+``snr_fifo_ram``:
+
+* With the size limit set to zero, so that even a 2-bit FIFO takes the RAM
+  side, ``in_ready``, ``out_valid`` and ``count`` equal those of ``snr_fifo``
+  on the same inputs in every cycle, and so does ``out_data`` whenever
+  ``out_valid`` is high. The order and data properties of ``snr_fifo`` above
+  therefore hold for it too. At depth 3 the RAM holds at most one entry and
+  the FIFO is then full, so depths 4 and 5 are the ones that reach a push
+  beside a RAM that is not empty.
 
 ``snr_rr_arb``:
 
@@ -332,6 +349,9 @@ takes about 50 minutes, most of it in ``tvt.small_bmc``.
    * - ``cp.bmc``
      - the same fault
      - counterexample, step 15
+   * - ``fifo_ram.d4_prove``
+     - a push bypasses the RAM while the RAM holds older entries
+     - counterexample, step 6
 
 Concurrent twins
 ----------------
@@ -339,8 +359,9 @@ Concurrent twins
 Every property above also has to hold in simulation as concurrent SVA in the
 bound checkers under ``rtl/check``, which Verilator runs in every test. Most
 already have a twin there (``snr_fifo_chk``, ``snr_rr_arb_chk``,
-``snr_spad_chk``, ``snr_tvt_chk``, ``snr_cp_chk``). These do not have one
-yet:
+``snr_spad_chk``, ``snr_tvt_chk``, ``snr_cp_chk``). ``snr_fifo_ram_chk``
+checks every head of ``snr_fifo_ram`` against a shadow queue rather than
+against ``snr_fifo``. These do not have one yet:
 
 * ``snr_fifo``: the order and data of a followed element.
 * ``snr_spad``: the read-back of the last written value of a line.

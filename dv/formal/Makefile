@@ -6,6 +6,7 @@ JOBS ?= 2
 
 PROOFS := \
   fifo.d2_prove fifo.d3_prove fifo.d4_prove fifo.d3_cover \
+  fifo_ram.d3_prove fifo_ram.d4_prove fifo_ram.d5_prove fifo_ram.d4_cover \
   rr_arb.n3_prove rr_arb.n10_prove rr_arb.n3_cover rr_arb.n10_cover \
   spad.ctl_prove spad.b0_prove spad.b63_prove spad.cover \
   tvt.prove tvt.cover \

@@ -1,9 +1,11 @@
 // Synchronous FIFO with the snr_fifo handshake that keeps large arrays in a 1R1W RAM.
 module snr_fifo_ram #(
-    parameter  int unsigned DEPTH   = 16,
-    parameter  int unsigned WIDTH   = 8,
-    parameter  type         T       = logic             [WIDTH-1:0],
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH         = 16,
+    parameter  int unsigned WIDTH         = 8,
+    parameter  type         T             = logic             [WIDTH-1:0],
+    // Arrays over this size go to the RAM wrapper.
+    parameter  int unsigned FLOP_MAX_BITS = 4096,
+    localparam int unsigned COUNT_W       = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -17,7 +19,6 @@ module snr_fifo_ram #(
 );
 
   localparam int unsigned BITS = $bits(T);
-  localparam int unsigned FLOP_MAX_BITS = 4096;  // larger arrays go to the RAM wrapper
   localparam bit USE_RAM = (DEPTH > 2) && ((DEPTH * BITS) > FLOP_MAX_BITS);
 
   if (USE_RAM) begin : g_ram
