@@ -42,21 +42,29 @@ SOURCES := \
   $(RTL)/check/snr_vec_chk.sv \
   tb_vec.sv
 
-# make run BUILD_DIR=<dir> [BUILD="small large"] [SEED=n] [SCALE=n]
+# MACROS=1 builds the ASAP7 side of the RAM wrappers (SNR_ASAP7) over the
+# project's macro models in dv/gate, in folders of their own. The models
+# carry a timescale and the RTL does not, which is harmless here.
+MACROS       ?= 0
+MACRO_MODELS := $(if $(filter 1,$(MACROS)),$(wildcard $(SNR_ROOT)/dv/gate/fake*.v))
+MACRO_FLAGS  := $(if $(filter 1,$(MACROS)),+define+SNR_ASAP7 -Wno-TIMESCALEMOD $(MACRO_MODELS))
+MACRO_SUFFIX := $(if $(filter 1,$(MACROS)),-asap7)
+
+# make run BUILD_DIR=<dir> [BUILD="small large"] [SEED=n] [SCALE=n] [MACROS=1]
 .PHONY: run build
 run: $(foreach b,$(BUILD),run-$(b))
 
-build: $(foreach b,$(BUILD),$(BUILD_DIR)/$(b)/Vtb_vec)
+build: $(foreach b,$(BUILD),$(BUILD_DIR)/$(b)$(MACRO_SUFFIX)/Vtb_vec)
 
-$(BUILD_DIR)/%/Vtb_vec: $(SOURCES) tb_vec.cpp vec_ref.h $(MODEL_SOURCES) $(MODEL)/snr_model.h
-	mkdir -p $(BUILD_DIR)/$*
+$(BUILD_DIR)/%$(MACRO_SUFFIX)/Vtb_vec: $(SOURCES) tb_vec.cpp vec_ref.h $(MODEL_SOURCES) $(MODEL)/snr_model.h $(MACRO_MODELS)
+	mkdir -p $(@D)
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) $(RTL)/snr_lint.vlt \
 	  -GVEC_LANES=$(lanes_$*) --top-module tb_vec \
-	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR) -I$(MODEL)" --Mdir $(BUILD_DIR)/$* -o Vtb_vec \
-	  $(SOURCES) $(CURDIR)/tb_vec.cpp $(MODEL_SOURCES)
+	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR) -I$(MODEL)" --Mdir $(@D) -o Vtb_vec \
+	  $(SOURCES) $(MACRO_FLAGS) $(CURDIR)/tb_vec.cpp $(MODEL_SOURCES)
 
-run-%: $(BUILD_DIR)/%/Vtb_vec
-	$(BUILD_DIR)/$*/Vtb_vec +lanes=$(lanes_$*) +seed=$(SEED) +scale=$(SCALE) \
+run-%: $(BUILD_DIR)/%$(MACRO_SUFFIX)/Vtb_vec
+	$(BUILD_DIR)/$*$(MACRO_SUFFIX)/Vtb_vec +lanes=$(lanes_$*) +seed=$(SEED) +scale=$(SCALE) \
 	  +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 # Waveform build for debugging, not part of run.
