@@ -86,6 +86,43 @@ rest is kept above about 5,000 gates as before. The netlist is therefore
 hierarchical with one copy of each shared module. OpenROAD and OpenSTA link
 it flat, so every path is still timed across module boundaries.
 
+Flop arrays and RAM macros
+--------------------------
+
+Every array over 4,096 bits sits behind a RAM wrapper. FIFOs that are over
+that size use ``snr_fifo_ram``, which has the ports, handshake and count of
+``snr_fifo`` cycle for cycle. It keeps the head and the entry behind it in
+a two-entry output stage and the rest in ``snr_ram_1r1w``, so the RAM's
+one-cycle read latency never reaches the output. Below 4,096 bits it is
+``snr_fifo`` itself, so the small build keeps its small FIFOs in flops. The
+GEMM corner turn of the large build stores its block in 32 banks of
+``snr_ram_1r1w`` with rotators (``doc/gemm.rst``, section "Corner turn"),
+each bank on its own macro through the wrapper's ``BANK`` parameter, since
+a bank alone is only 512 bits.
+
+These arrays moved, with each module synthesized alone at WC before and
+after (``make synth-<run>``, small memory, one run at a time):
+
+============================  =================  =================  =================  =======================
+run                           cells              flops              area (um2)         macros after
+============================  =================  =================  =================  =======================
+``small.snr_vec_rd``          48,252 to 29,982   9,107 to 5,542     6,717 to 5,187     12 ``fakeregfile_32x46``
+``large.snr_gemm_fetch``      50,241 to 13,594   8,921 to 1,759     7,009 to 2,772     12 ``fakeregfile_32x46``
+``large.snr_corner_turn``     95,010 to 24,351   17,420 to 1,580    13,994 to 5,400    32 ``fakeregfile_32x46``
+``small.snr_gemm_fetch``      16,625 to 16,238   2,811 to 2,811     2,239 to 2,219     none
+============================  =================  =================  =================  =======================
+
+The corner-turn run sets ``PARAMS.large.snr_corner_turn=N=32``, because the
+module alone otherwise takes its default size. Area counts each macro at
+its Liberty area (82.4 um2). At its LEF footprint (102.1 um2) and with the
+2 um placement halo (209.7 um2 in all) the vector unit's read side comes
+back to about its old area, while the GEMM's two changes stay well below
+theirs. The small build's fetch unit keeps its FIFO in flops, and its
+run changed only by the FIFO's extra level of hierarchy. The large build
+has two fetch units, so its GEMM loses about 31,000 flops for 56 more
+macros, and the vector unit's read side adds 12 macros in each build. The
+whole builds were not synthesized again after this change.
+
 Constraints
 -----------
 

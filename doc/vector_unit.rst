@@ -43,12 +43,15 @@ The read side walks the op ahead of the lanes and requests each line once,
 in the order the lanes will need it. Responses go into a queue of
 ``SPAD_RD_LAT + 4`` lines (nine at the read latency of five),
 and each request reserves its place there before it is sent, because the
-read port has no backpressure. A loader moves lines from the queue into
-two-line holds, one per stream (refs ``r0``, ``r1`` and ``r2``) and one for
-single lines (the rstd line of LayerNorm backward and table images). The
-issue side takes a chunk when the holds of its streams are filled, picks each
-lane's element out of the held lines, and frees a hold entry after the last
-chunk of that line.
+read port has no backpressure. The queue's 4,608 bits are over the flop
+limit, so it is a ``snr_fifo_ram``: the lines wait in ``snr_ram_1r1w`` (12
+``fakeregfile_32x46`` on ASAP7) behind a two-line output stage, with the
+handshake and count of ``snr_fifo`` cycle for cycle. A loader moves lines
+from the queue into two-line holds, one per stream (refs ``r0``, ``r1``
+and ``r2``) and one for single lines (the rstd line of LayerNorm backward
+and table images). The issue side takes a chunk when the holds of its
+streams are filled, picks each lane's element out of the held lines, and
+frees a hold entry after the last chunk of that line.
 
 The lanes are one fixed pipeline of 20 stages. All stages move together on
 the ``adv`` signal, which drops only when the write queues are nearly full.
@@ -408,6 +411,14 @@ lane paths have more than 1.5 ns of slack, so no lane stage was split. The
 syntheses were not rerun after the row groups, the narrower interpolation
 multiplier and the narrower rstd queue.
 
+``make synth-small.snr_vec_rd`` of the read side alone gave 48,252 cells,
+9,107 flops and 6,717 um2 with the response queue in flops, and 29,982
+cells, 5,542 flops, 12 macros and 5,187 um2 with it in the RAM wrapper (WNS
++805.4 ps before, +752.9 ps after). At their LEF footprint with the 2 um
+placement halo the 12 macros take 2,516 um2, which brings the read side
+back to about its old area. The queue therefore moved for the flow's
+memory limit rather than for area.
+
 Bound checker
 -------------
 
@@ -483,3 +494,10 @@ caught by ``op_errors``. The four planted faults of the mutant table that sit
 in lines this version moved (in ``snr_vec_norm`` and ``snr_vec_lane``) were
 applied by hand at their new lines and each was caught by the small-build
 testbench. MUTRES
+
+With the response queue on ``snr_fifo_ram``, all 13 tests pass in both
+builds with seed 1, with the same op cycles and throughput figures as
+before. ``MACROS=1`` builds the testbench with ``SNR_ASAP7`` over the macro
+models of ``dv/gate``, so the queue runs on the register-file model. The
+small build passed that way with seed 1, with the same cycles again. The
+large build was not run with the macro models.
