@@ -498,6 +498,5 @@ testbench. MUTRES
 With the response queue on ``snr_fifo_ram``, all 13 tests pass in both
 builds with seed 1, with the same op cycles and throughput figures as
 before. ``MACROS=1`` builds the testbench with ``SNR_ASAP7`` over the macro
-models of ``dv/gate``, so the queue runs on the register-file model. The
-small build passed that way with seed 1, with the same cycles again. The
-large build was not run with the macro models.
+models of ``dv/gate``, so the queue runs on the register-file model. Both
+builds passed that way with seed 1, with the same cycles again.
