@@ -142,19 +142,53 @@ the same path without a request, so order is kept. The FIFO holds 16
 vectors, which covers the read latency, the response register and about
 ten cycles of bank conflicts.
 
+The FIFO is ``snr_fifo_ram``, which has the handshake and count of
+``snr_fifo`` cycle for cycle. In the large build an entry is 513 bits, so
+the FIFO's 8,208 bits go to ``snr_ram_1r1w`` (12 ``fakeregfile_32x46`` on
+ASAP7) behind a two-entry output stage that hides the RAM's read latency.
+The small build's FIFO (16 x 129 bits) stays in flops.
+
 Corner turn
 ~~~~~~~~~~~
 
-The turn is one square of ``ARRAY x ARRAY`` 16-bit registers. A block shifts
-in row by row in one direction while the previous block shifts out column
-by column at the far edge. The direction alternates per block, so the turn
-runs at one vector a cycle with a single square. Output ``j`` of a block is
-column ``ARRAY - 1 - j``, so turned streams run in descending lane order:
-A^T x B issues output rows in descending order within a K-step, and A x B^T
-loads weight rows in descending order. After the last block of an op the
-turn shifts in ``ARRAY`` zero rows to push that block out. A two-entry
-output FIFO keeps the shift enable, which reaches every register of the
-square, a function of registers only.
+The turn holds one block of ``ARRAY x ARRAY`` 16-bit elements. Each shift
+takes one row of the next block and sends one column of the previous one,
+and the new row is stored in the place that column leaves, so the turn
+runs at one vector a cycle with storage for a single block. Output ``j`` of
+a block is column ``ARRAY - 1 - j``, so turned streams run in descending
+lane order: A^T x B issues output rows in descending order within a K-step,
+and A x B^T loads weight rows in descending order. After the last block of
+an op the turn shifts ``ARRAY`` more times without input to push that block
+out. A two-entry output FIFO keeps the shift enable a function of registers
+only.
+
+The small build (8 x 8, 1,024 bits) keeps a square of registers. A block
+shifts in row by row in one direction while the previous block shifts out
+column by column at the far edge, and the direction alternates per block.
+
+The large build (32 x 32, 16,384 bits) stores the block in 32 banks of
+``snr_ram_1r1w``, each 32 words of 16 bits on its own ``fakeregfile_32x46``.
+Element ``(r, c)`` of a block sits in bank ``(r + c) mod 32``, so a row and
+a column each take one word of every bank, and rotators on both sides
+move the elements to and from their banks. Blocks alternate between two
+layouts:
+
+======  ========================  ============  ================================
+layout  bank of ``(r, c)``        address       write of row ``k``
+======  ========================  ============  ================================
+A       ``(r + c) mod 32``        ``r``         address ``k`` in every bank
+B       ``(-r - c - 2) mod 32``   ``31 - c``    address ``(b + k + 1) mod 32`` in
+                                                bank ``b``
+======  ========================  ============  ================================
+
+With these, row ``k`` of a block is written exactly where column ``31 - k``
+of the block before it was read. Each column is read one cycle before the
+shift that sends it, and the read and write of one cycle never meet on one
+address. The last row of a block stays in 512 flops, because the block's
+first column is read in the cycle that row arrives. The ports, the shift
+condition and the cycle of every output are those of the square, and the
+bound checker compares every column sent with a register square run beside
+the banks.
 
 PE grid and weights
 ~~~~~~~~~~~~~~~~~~~
@@ -414,37 +448,67 @@ and 26,700 flops (64 PEs 134,656 cells, 8 requantizers 57,627, output side
 changed tree had not run when this note was written, so its cell counts
 are not measured.
 
-Flop arrays over 4,096 bits that remain in the large build are the two
-operand FIFOs (16 x 513 bits each) and the corner-turn square (32 x 32 x 16
-bits, a shift structure rather than an addressed array).
+The large build had two more flop arrays over 4,096 bits, the operand
+FIFOs (16 x 513 bits each) and the corner-turn square (32 x 32 x 16 bits).
+Both now sit on register-file macros. For the corner turn we weighed the
+square against 32 banks with their rotators before building the banks.
+Each figure comes from ``make synth-large.snr_corner_turn`` with
+``PARAMS.large.snr_corner_turn=N=32`` and ``make synth-large.snr_gemm_fetch``,
+one module alone at WC, before and after the change:
+
+=======================  =======  ======  ======  ==========  ==========  ========
+module (large)           cells    flops   macros  area (um2)  with LEF    WNS (ps)
+                                                              macros
+=======================  =======  ======  ======  ==========  ==========  ========
+corner turn, square      95,010   17,420  0       13,994      13,994      +1,076.8
+corner turn, banks       24,351   1,580   32      5,400       6,031       +618.8
+operand fetch, before    50,241   8,921   0       7,009       7,009       +1,108.8
+operand fetch, after     13,594   1,759   12      2,772       3,009       +1,108.3
+=======================  =======  ======  ======  ==========  ==========  ========
+
+The area column counts each macro at its Liberty area (82.4 um2), and the
+next one at its LEF footprint (6.08 x 16.8 um, 102.1 um2). The square's
+area is nearly all its 16,384 flops and the direction and enable
+multiplexer of each. The banks need 32 macros, of which 16 of 46 bits per
+word are used, two rotators of five 2:1 stages over 512 bits and 512 flops
+for the last row. With the 2 um placement halo around each macro
+(``MACRO_PLACE_HALO``), the 32 macros take 6,709 um2, and the banked turn
+about 9,500 um2, still under the square. The worst path of the banks runs
+from ``in_valid`` through the shift and the read enable of the 32 macros
+(one net of 33 loads, not yet buffered) to ``holding_q``, with +618.8 ps.
 
 Assertions
 ----------
 
 Bound checkers hold every assertion:
 
-======================  =========================================================
-checker                 checks
-======================  =========================================================
-``snr_gemm_chk``        op port: ready only when idle, busy while in flight, one
-                        response per op as a pulse, error codes, ``next`` not
-                        behind ``start``; requests held until taken, read ports
-                        only read, the write port only writes with a mask, every
-                        request inside the op's window, no request pending at
-                        the response
-``snr_gemm_fetch_chk``  read data arrives only while a request is in flight,
-                        the FIFO always has room, reservations in range
-``snr_corner_turn_chk`` the last row closes a block, output held until taken
-``snr_gemm_slot_chk``   credits in range, rows taken only when present, one
-                        capture row per slot, swaps only on activation slots
-``snr_gemm_acc_chk``    no 48-bit accumulator add wraps, first K-step starts
-                        from zero, a partial sum is added only for a row of a
-                        column inside N
-``snr_gemm_out_chk``    every row finds its descriptor, every push finds room,
-                        tile pulses only on granted lines
-``snr_ram_1r1w_chk``    known enables, addresses in range, no read of the word
-                        written in the same cycle
-======================  =========================================================
+========================  =========================================================
+checker                   checks
+========================  =========================================================
+``snr_gemm_chk``          op port: ready only when idle, busy while in flight, one
+                          response per op as a pulse, error codes, ``next`` not
+                          behind ``start``; requests held until taken, read ports
+                          only read, the write port only writes with a mask, every
+                          request inside the op's window, no request pending at
+                          the response
+``snr_gemm_fetch_chk``    read data arrives only while a request is in flight,
+                          the FIFO always has room, reservations in range
+``snr_corner_turn_chk``   the last row closes a block, every column sent equals
+                          the column of a register square run beside the turn,
+                          output held until taken
+``snr_gemm_slot_chk``     credits in range, rows taken only when present, one
+                          capture row per slot, swaps only on activation slots
+``snr_gemm_acc_chk``      no 48-bit accumulator add wraps, first K-step starts
+                          from zero, a partial sum is added only for a row of a
+                          column inside N
+``snr_gemm_out_chk``      every row finds its descriptor, every push finds room,
+                          tile pulses only on granted lines
+``snr_ram_1r1w_chk``      known enables, addresses in range, no read of the word
+                          written in the same cycle
+``snr_fifo_ram_chk``      the count, ready and valid of ``snr_fifo``, output held
+                          until taken, every head equal to that of a shadow
+                          queue, so no entry is lost, repeated or reordered
+========================  =========================================================
 
 The FIFOs also carry the common ``snr_fifo_chk``.
 
@@ -479,10 +543,20 @@ for the large one, ``SEEDS`` and ``COUNT`` to change the run), and
 ``make -C dv/unit/gemm perf`` runs the utilization measurement on the large
 build, with a sweep of K for INT32 output.
 
-The macro side of the RAM wrappers was run once by hand: the small unit
-testbench built with ``SNR_ASAP7`` defined and the macro models of
-``dv/gate`` passed seeds 1 and 2 (169 ops each) with the same cycle counts.
-No make target repeats that run.
+``MACROS=1`` builds the testbench with ``SNR_ASAP7`` defined over the macro
+models of ``dv/gate``, in a folder of its own. In the large build the
+operand FIFOs, the 32 corner-turn banks and the skid buffer then run on the
+register-file model, and ``snr_spad`` on the SRAM model. Before this
+option the small build had been run that way once by hand (seeds 1 and 2,
+169 ops each, the same cycle counts).
+
+After the operand FIFOs and the corner turn moved to macros, ``make -C
+dv/unit/gemm run`` passed seeds 1 to 3 in both builds (197 ops a seed) with
+the same cycle totals as the tree before the change (582,845, 602,226 and
+605,094 cycles in the large build). ``make -C dv/unit/gemm run BUILD=large
+MACROS=1`` passed the same three seeds with the same cycle totals again.
+Its Verilator build took 55 minutes on the shared machine, against 13
+without the macro models, so it is not part of ``make test``.
 
 The flop enables are checked only through the results: every test above
 runs with them, but no test counts toggles, so an enable that is stuck on

@@ -55,18 +55,28 @@ RTL := \
 TB_DIR    := $(abspath .)
 MODEL_DIR := $(SNR_ROOT)/dv/model
 MODEL     := $(MODEL_DIR)/snr_numeric.cpp $(MODEL_DIR)/snr_ops.cpp $(MODEL_DIR)/snr_top.cpp
-OBJ    := $(BUILD_DIR)/$(BUILD)
+
+# MACROS=1 builds the ASAP7 side of the RAM wrappers (SNR_ASAP7) over the
+# project's macro models in dv/gate, in a folder of its own. The models
+# carry a timescale and the RTL does not, which is harmless here.
+MACROS       ?= 0
+MACRO_MODELS := $(if $(filter 1,$(MACROS)),$(wildcard $(SNR_ROOT)/dv/gate/fake*.v))
+MACRO_FLAGS  := $(if $(filter 1,$(MACROS)),+define+SNR_ASAP7 -Wno-TIMESCALEMOD $(MACRO_MODELS))
+MACRO_SUFFIX := $(if $(filter 1,$(MACROS)),-asap7)
+
+OBJ    := $(BUILD_DIR)/$(BUILD)$(MACRO_SUFFIX)
 BIN    := $(OBJ)/Vtb_gemm
 
 .PHONY: run perf build clean
 build: $(BIN)
 
-$(BIN): $(addprefix $(SNR_ROOT)/,$(RTL)) tb_gemm.sv tb_gemm.cpp spad_model.h $(MODEL) $(MODEL_DIR)/snr_model.h
+$(BIN): $(addprefix $(SNR_ROOT)/,$(RTL)) tb_gemm.sv tb_gemm.cpp spad_model.h $(MODEL) $(MODEL_DIR)/snr_model.h $(MACRO_MODELS)
 	mkdir -p $(OBJ)
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) \
 	  --top-module tb_gemm -GARRAY=$(ARRAY) -GSPAD_BYTES=$(SPAD_BYTES) --Mdir $(OBJ) \
 	  -CFLAGS "-O2 -std=c++17 -DTB_ARRAY=$(ARRAY) -I$(TB_DIR) -I$(MODEL_DIR)" \
-	  $(SNR_ROOT)/rtl/snr_lint.vlt $(addprefix $(SNR_ROOT)/,$(RTL)) $(TB_DIR)/tb_gemm.sv $(TB_DIR)/tb_gemm.cpp $(MODEL)
+	  $(SNR_ROOT)/rtl/snr_lint.vlt $(addprefix $(SNR_ROOT)/,$(RTL)) $(MACRO_FLAGS) \
+	  $(TB_DIR)/tb_gemm.sv $(TB_DIR)/tb_gemm.cpp $(MODEL)
 
 # Every seed runs the directed, error, random, preemption and reset tests.
 # The last line sums the ops of all seeds.
@@ -83,8 +93,8 @@ run: $(BIN)
 # Utilization of 512 x 512 x 512 in the three modes, large build.
 perf:
 	$(MAKE) BUILD=large build
-	$(BUILD_DIR)/large/Vtb_gemm +test=perf +seed=1 +verilator+seed+1 +verilator+rand+reset+2 \
-	  | tee $(BUILD_DIR)/large/perf.log
+	$(BUILD_DIR)/large$(MACRO_SUFFIX)/Vtb_gemm +test=perf +seed=1 +verilator+seed+1 +verilator+rand+reset+2 \
+	  | tee $(BUILD_DIR)/large$(MACRO_SUFFIX)/perf.log
 
 clean:
-	rm -rf $(BUILD_DIR)/small $(BUILD_DIR)/large
+	rm -rf $(BUILD_DIR)/small $(BUILD_DIR)/large $(BUILD_DIR)/small-asap7 $(BUILD_DIR)/large-asap7

@@ -188,10 +188,12 @@ build's parameters or at the reduced sizes given in
   slices and the area work, and not again since. It was timed with the PE,
   requantizer, column accumulator, vector lane and bank controller as
   Liberty models, because OpenSTA needs about 17 GB to link it flat.
-- Flop arrays over 4,096 bits remain in the vector unit's read response
-  queue (4,608 bits at the new read latency), the large build's two GEMM
-  operand FIFOs (16 x 513 bits each) and its 32 x 32 x 16 corner-turn
-  buffer. They belong behind `snr_ram_1r1w`.
+- The vector unit's read response queue, the large build's GEMM operand
+  FIFOs and its corner-turn block now sit on register-file macros. Their
+  macro side is simulated in the GEMM and vector unit testbenches
+  (`MACROS=1`) but not in the top-level tests, and neither whole build was
+  synthesized again with them. Counted with its placement halo, the vector
+  unit's queue saves no area over its flops.
 - Area fell less than hoped. The small build went from 1,299,208 to
   1,269,725 cells and from 155,325 to 150,211 flops: the array lost a third
   of its flops and the optimizer a quarter, but the vector unit's per-row
