@@ -493,7 +493,7 @@ LayerNorm error before the earlier rows of the group have finished is
 caught by ``op_errors``. The four planted faults of the mutant table that sit
 in lines this version moved (in ``snr_vec_norm`` and ``snr_vec_lane``) were
 applied by hand at their new lines and each was caught by the small-build
-testbench. MUTRES
+testbench.
 
 With the response queue on ``snr_fifo_ram``, all 13 tests pass in both
 builds with seed 1, with the same op cycles and throughput figures as
