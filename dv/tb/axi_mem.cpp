@@ -74,6 +74,12 @@ void AxiMem::add_delay(uint64_t lo, uint64_t hi, unsigned extra_r, unsigned extr
   delays_.push_back({lo, hi, true, true, extra_r, extra_b});
 }
 
+void AxiMem::release_b() {
+  hold_lo_ = hold_hi_ = 0;
+  b_released_ = b_held_;
+  b_held_ = false;
+}
+
 bool AxiMem::hits(uint64_t lo, uint64_t hi, bool write) const {
   for (const auto& range : errors_) {
     if (lo < range.hi && range.lo < hi && (write ? range.on_write : range.on_read)) return true;
@@ -168,6 +174,7 @@ void AxiMem::assemble_writes() {
     WriteBurst burst;
     burst.addr = front.addr;
     burst.id = front.id;
+    burst.issue_cycle = front.cycle;
     burst.beats.assign(write_beats_.begin(), write_beats_.begin() + static_cast<long>(take));
     write_beats_.erase(write_beats_.begin(), write_beats_.begin() + static_cast<long>(take));
     const std::string where = "write burst " + hex(front.addr) + " of " + std::to_string(front.beats) + " beats";
@@ -196,6 +203,9 @@ void AxiMem::reset_state() {
   b_presenting_ = false;
   reads_open_ = 0;
   writes_open_ = 0;
+  hold_lo_ = hold_hi_ = 0;
+  b_held_ = false;
+  b_released_ = false;
 }
 
 // CLOCK
@@ -220,7 +230,7 @@ void AxiMem::clock(const AxiReq& req, bool rst_n) {
                   req.arcache, req.arprot, req.arqos);
     const unsigned beats = (req.arlen & 0xFF) + 1;
     const uint64_t end = (req.araddr & ~uint64_t{kBeatBytes - 1}) + uint64_t{kBeatBytes} * beats;
-    ReadBurst burst{req.araddr, beats, 0, 0, req.arid, hits(req.araddr, end, false)};
+    ReadBurst burst{req.araddr, beats, 0, 0, req.arid, hits(req.araddr, end, false), cycle_};
     burst.ready_cycle = cycle_ + pick(config_.r_lat_min, config_.r_lat_max) + extra_latency(req.araddr, end, false);
     reads_.push_back(burst);
     ++read_bursts_;
@@ -234,7 +244,7 @@ void AxiMem::clock(const AxiReq& req, bool rst_n) {
     check_address("AW", req.awaddr, req.awlen, req.awsize, req.awburst, req.awid, req.awlock,
                   req.awcache, req.awprot, req.awqos);
     const unsigned beats = (req.awlen & 0xFF) + 1;
-    write_addrs_.push_back({req.awaddr, beats, req.awid});
+    write_addrs_.push_back({req.awaddr, beats, req.awid, cycle_});
     ++write_bursts_;
     if (++writes_open_ > kMaxOutstanding) violation("more than 16 write bursts outstanding");
     max_writes_open_ = std::max(max_writes_open_, writes_open_);
@@ -248,6 +258,7 @@ void AxiMem::clock(const AxiReq& req, bool rst_n) {
   if (out_.rvalid && req.rready) {
     ReadBurst& front = reads_.front();
     if (++front.next == front.beats) {
+      if (front.error) error_log_.push_back({front.issue_cycle, cycle_, front.addr, front.beats, false, true});
       reads_.pop_front();
       --reads_open_;
     }
@@ -256,6 +267,10 @@ void AxiMem::clock(const AxiReq& req, bool rst_n) {
   if (out_.bvalid && req.bready) {
     // The write lands in memory only now, so a read that overtakes it sees old data.
     const WriteBurst& front = writes_.front();
+    const ResponseRecord record{front.issue_cycle, cycle_, front.addr, static_cast<unsigned>(front.beats.size()), true,
+                                front.error};
+    b_log_.push_back(record);
+    if (front.error) error_log_.push_back(record);
     if (!front.error) {
       for (unsigned beat = 0; beat < front.beats.size(); ++beat) {
         const uint64_t base = beat_addr(front.addr, beat) & ~uint64_t{kBeatBytes - 1};
@@ -296,7 +311,17 @@ void AxiMem::clock(const AxiReq& req, bool rst_n) {
   }
   if (!b_presenting_) {
     out_.bvalid = false;
-    if (!frozen_ && !writes_.empty() && writes_.front().ready_cycle <= cycle_ && chance(config_.b_valid_pct)) {
+    bool held = false;
+    b_held_ = false;
+    if (!writes_.empty() && hold_hi_ > hold_lo_) {
+      const WriteBurst& front = writes_.front();
+      const uint64_t end = (front.addr & ~uint64_t{kBeatBytes - 1}) + uint64_t{kBeatBytes} * front.beats.size();
+      held = front.addr < hold_hi_ && hold_lo_ < end;
+      b_held_ = held && front.ready_cycle <= cycle_;
+    }
+    if (!frozen_ && !held && !writes_.empty() && writes_.front().ready_cycle <= cycle_ &&
+        (b_released_ || chance(config_.b_valid_pct))) {
+      b_released_ = false;
       out_.bvalid = true;
       out_.bid = writes_.front().id;
       out_.bresp = writes_.front().error ? kRespSlvErr : kRespOkay;

@@ -72,6 +72,16 @@ struct BurstRecord {
   bool write;
 };
 
+// One finished burst: its address handshake and its B response or last R beat.
+struct ResponseRecord {
+  uint64_t issue_cycle;
+  uint64_t response_cycle;
+  uint64_t addr;
+  unsigned beats;
+  bool write;
+  bool error;
+};
+
 class AxiMem {
  public:
   explicit AxiMem(uint64_t seed = 1);
@@ -96,13 +106,19 @@ class AxiMem {
   void clear_errors() { errors_.clear(); }
   void clear_delays() { delays_.clear(); }
   void set_frozen(bool frozen) { frozen_ = frozen; }  // hold every ready and valid low
+  // The B response of a write burst that touches [lo, hi) waits until release_b.
+  void hold_b(uint64_t lo, uint64_t hi) { hold_lo_ = lo, hold_hi_ = hi; }
+  void release_b();
+  bool b_held() const { return b_held_; }  // a held B response is ready to go
 
   // MONITORS
   uint64_t cycle() const { return cycle_; }
   const std::vector<std::string>& violations() const { return violations_; }
   const std::vector<BurstRecord>& ar_log() const { return ar_log_; }
   const std::vector<BurstRecord>& aw_log() const { return aw_log_; }
-  void clear_logs() { ar_log_.clear(); aw_log_.clear(); }
+  const std::vector<ResponseRecord>& b_log() const { return b_log_; }
+  const std::vector<ResponseRecord>& error_log() const { return error_log_; }  // error responses, both directions
+  void clear_logs() { ar_log_.clear(); aw_log_.clear(); b_log_.clear(); error_log_.clear(); }
   unsigned reads_outstanding() const { return reads_open_; }
   unsigned writes_outstanding() const { return writes_open_; }
   unsigned max_reads_outstanding() const { return max_reads_open_; }
@@ -122,11 +138,13 @@ class AxiMem {
     uint64_t ready_cycle;
     uint32_t id;
     bool error;
+    uint64_t issue_cycle;
   };
   struct WriteAddr {
     uint64_t addr;
     unsigned beats;
     uint32_t id;
+    uint64_t cycle;
   };
   struct WriteBeat {
     std::array<uint8_t, kBeatBytes> data;
@@ -139,6 +157,7 @@ class AxiMem {
     uint64_t ready_cycle;
     uint32_t id;
     bool error;
+    uint64_t issue_cycle;
   };
   struct Range {
     uint64_t lo, hi;  // [lo, hi)
@@ -165,6 +184,9 @@ class AxiMem {
   std::unordered_map<uint64_t, std::unique_ptr<std::array<uint8_t, kPageBytes>>> mem_;
   std::vector<Range> errors_, delays_;
   bool frozen_ = false;
+  uint64_t hold_lo_ = 0, hold_hi_ = 0;
+  bool b_held_ = false;
+  bool b_released_ = false;  // present the released B in the next cycle
 
   // state
   uint64_t cycle_ = 0;
@@ -184,6 +206,7 @@ class AxiMem {
 
   std::vector<std::string> violations_;
   std::vector<BurstRecord> ar_log_, aw_log_;
+  std::vector<ResponseRecord> b_log_, error_log_;
 };
 
 }  // namespace tb
