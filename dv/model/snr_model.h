@@ -426,6 +426,13 @@ class Memory {
 
 enum class Dir : uint8_t { kRead, kWrite };
 
+// One table load that passed its field checks, in the order run.
+struct TableEvent {
+  uint8_t cls = 0;
+  uint8_t table = 0;
+  bool ok = false;  // valid and active, else the shadow bank is left invalid
+};
+
 struct Ring {
   uint64_t base = 0;
   uint8_t size_log2 = 0;
@@ -496,6 +503,9 @@ class Model {
   Memory mem;
   void inject_error(uint64_t addr, uint64_t len, Dir dir);
   void clear_injected_errors() { injected_.clear(); }
+  // Optional trace of every memory byte a burst writes, as address and value.
+  std::vector<std::pair<uint64_t, uint8_t>>* write_trace = nullptr;
+  std::vector<TableEvent> table_log;
 
   // Tensor version table.
   std::array<TtEntry, kTensorEntries> tt;

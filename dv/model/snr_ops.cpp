@@ -286,28 +286,25 @@ OpResult Model::exec_table_load(const VecOp& op, Class cls, uint32_t wb, uint32_
   // A failed load leaves the shadow bank invalid.
   TableBanks& banks = tables[cls].table[size_t(op.c0)];
   Table& shadow_bank = banks.bank[banks.active ^ 1];
-  if (!lines_in_window(op.r[0].line, 1, 0, 1, wb, wl)) {
+  auto failed = [&](uint8_t err) {
     shadow_bank.valid = false;
-    return fail(ERR_WINDOW, r);
-  }
+    table_log.push_back({uint8_t(cls), uint8_t(op.c0), false});
+    return fail(err, r);
+  };
+  if (!lines_in_window(op.r[0].line, 1, 0, 1, wb, wl)) return failed(ERR_WINDOW);
 
   const uint8_t* header = &spad[uint64_t(op.r[0].line) * kLineBytes];
-  if (check_table_header(header, unsigned(op.c0)) != ERR_NONE) {
-    shadow_bank.valid = false;
-    return fail(ERR_BAD_TABLE, r);
-  }
+  if (check_table_header(header, unsigned(op.c0)) != ERR_NONE) return failed(ERR_BAD_TABLE);
 
   unsigned per_line = table_entries_per_line(unsigned(op.c0));
   uint64_t entry_lines = ceil_div(header[5], per_line);
-  if (!lines_in_window(op.r[0].line, 1, 0, 1 + entry_lines, wb, wl)) {
-    shadow_bank.valid = false;
-    return fail(ERR_WINDOW, r);
-  }
+  if (!lines_in_window(op.r[0].line, 1, 0, 1 + entry_lines, wb, wl)) return failed(ERR_WINDOW);
 
   Table loaded;
   parse_table_image(header, (1 + entry_lines) * kLineBytes, unsigned(op.c0), &loaded);
   shadow_bank = loaded;
   banks.active ^= 1;
+  table_log.push_back({uint8_t(cls), uint8_t(op.c0), true});
   r.next = 1;
   return r;
 }

@@ -125,6 +125,8 @@ bool Model::mem_write_bursts(uint64_t addr, uint64_t len, const uint8_t* src) {
     uint64_t beats_end = (stop + 15) & ~uint64_t(15);
     if (burst_error(beat, beats_end - beat, Dir::kWrite)) return false;
     mem.write(cur, src + (cur - addr), size_t(stop - cur));
+    if (write_trace)
+      for (uint64_t a = cur; a < stop; a++) write_trace->push_back({a & kAxiAddrMask, src[a - addr]});
     cur = stop;
   }
   return true;
@@ -152,6 +154,7 @@ void Model::reset() {
   injected_.clear();
   doorbell_order_.clear();
   completed.clear();
+  table_log.clear();
   irq_status_ = 0;
   irq_enable_ = 0;
   err_info_ = 0;
