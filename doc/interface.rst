@@ -223,10 +223,20 @@ class's DMA error flags set ends in error with ``ERR_RD_RESP`` or
 A DMA op answers (done, stopped or error) only after every read burst it
 issued has returned and its data has been written, so a read error response
 always fails the op that issued the burst, stopped or not, and ends its job
-in error at that op, also while the job is preempted. A write error response
-that arrives after its store has answered sets only the class flag, and the
-job then ends in error when it reaches ``END`` or ``COMMIT``. When a job
-meets two errors, the first one seen is reported. When an abort and an error both apply to a training job, the
+in error at that op, also while the job is preempted.
+
+A store answers done only after the response of its last write burst, so a
+write error response normally fails the store itself, with ``ERR_WR_RESP``
+and the store's op index. The exception is a store that a preemption stops.
+It answers once the W beats of its sent bursts have gone, without waiting
+for their responses, and an error response that comes after that answer
+sets only the class flag. The job then ends in error with ``ERR_WR_RESP``
+at the ``END`` or ``COMMIT`` it reaches. The ``END`` or ``COMMIT`` index is
+therefore reported only for a training store whose failing burst was open
+(from its address handshake to its response) at some time while training
+was held, that is, while the inference ring was not empty or an inference
+job was active. When a job meets two errors, the first one seen is
+reported. When an abort and an error both apply to a training job, the
 first one seen decides the outcome (an error and an abort in the same cycle
 count the error first), and an abort outranks a step-invalid discard.
 
@@ -307,9 +317,15 @@ of a GEMM operand). Row ``r`` starts at line ``line + r * pitch`` and element
 ``c`` of the row is at byte ``c * size`` counted from the start of that line,
 running across as many lines as the row needs. Elements are little-endian
 two's complement. A pitch of 0 is legal and makes every row read the same
-lines. An op's outputs must not overlap its inputs, except that the
-optimizer may write ``r1`` in place in accumulate and ``r3 = r1`` and
-``r4 = r2`` in update. Any other overlap gives undefined results.
+lines. An op's outputs must not overlap its inputs or each other, with two
+exceptions. The optimizer may write ``r1`` in place in accumulate and
+``r3 = r1`` and ``r4 = r2`` in update. A vector op other than a table load
+may write one output ref equal to one of its row inputs (``r0``, ``r1`` or
+``r2`` when not broadcast, never the rstd ref ``r4`` of LayerNorm
+backward), equal meaning the same ``line``, ``pitch`` and ``fmt`` with any
+``frac``, provided that the pitch is at least the lines of one row, so
+that no two rows share a line. The result then equals that of the same op
+writing to separate lines. Any other overlap gives undefined results.
 
 Before an op touches memory or scratchpad, every line it reads or writes
 (rows times lines per row, through the pitch) must lie inside its class
@@ -665,8 +681,51 @@ without being resumed. An abort with no training job active is ignored.
 
 An error in a training op ends the training job in error the same way,
 discarding its step. An error in an inference op ends that job in error and
-leaves the training context unchanged. ``ERR_INFO`` captures the class, code
-and op index of the most recent error.
+leaves the training context unchanged.
+
+``ERR_INFO`` holds the class, code and op index of the error taken last. A
+job takes an op error when the op answers, a flag error at its ``END`` or
+``COMMIT``, a fetch or preload error when it is answered, and a failed
+status write when it is answered. Each of these falls after the error
+response on the bus and no later than the job's own status write. When both
+classes take an error in one cycle, the inference error is kept. A job that
+has taken an abort takes no later error, so it leaves ``ERR_INFO`` as it
+was, although its status word may carry the flag of a later error response.
+
+What a stopped job leaves
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once a job has taken an abort or an error, none of its ops issues. Every op
+of the job that is running, the failing op included, is stopped at its next
+work-unit boundary as under preemption and is never resumed. A table load is
+one work unit and is not stopped. Ops of other units issued ahead of the
+failing op, and ops behind it that issued before the error was taken, may
+therefore have run in full, in part or not at all. A run of the program
+from the job's start without the abort or the error is called the full run
+below. When the job ends:
+
+* Every memory byte that a store of the job can reach holds either its value
+  from before the job or a value that a store of the job writes there in the
+  full run or in the run up to the error. The bytes of a burst answered with
+  an error are as the memory left them. The scratchpad lines that the job
+  writes are unspecified.
+* ``TABLE_STATUS`` of the job's class shows the state after the first ``k``
+  table loads of the job in program order. ``k`` is at least the number of
+  loads ahead of the failing op (0 after an abort) and at most the number in
+  the full run.
+* ``LOSS`` and ``NORM`` hold the sums over the work units that ran, so each
+  lies between 0 and its value after the full run. ``STEP_FLAGS`` bits 0 to
+  2 and status word bits 4 and 7 can be set only where the full run or the
+  run up to the error sets them.
+* The status word bits [6:5] and ``STEP_FLAGS`` bits [4:3] (training) or
+  [6:5] (inference) hold the class flags as they stand at the end. The flag
+  of the error that ended the job is set.
+* The counters of GEMM output tiles and of DMA bytes have grown by at least
+  0 and at most what the full run adds. The commit and discard counters
+  follow the outcome exactly.
+
+The job's status word, ``ACT_*`` and the tensor table are exact, and the
+job changes no committed region.
 
 Error codes
 -----------

@@ -325,8 +325,10 @@ Program rules
 Rows overlap in the pipeline: every pass of the later rows of a group, and
 the first pass of the next group, may read before the last writes of row
 ``r`` land. An output row must therefore not share a line with an input row
-of a later row of the same op. In-place ops (an output ref equal to an input
-ref of the same format) are fine.
+of a later row of the same op. An output ref equal to a row input ref
+(same line, pitch and format, with a pitch of at least one row's lines) is
+allowed and gives the same result as separate output lines. The interface
+specification gives the exact rule.
 
 Measured throughput
 -------------------
