@@ -74,7 +74,10 @@ RandTableSet rand_table_images(Harness& h) {
 
 // RANDOM HELPERS
 
-RandProgramGen::RandProgramGen(std::mt19937_64& rng, const BuildParams& build) : rng_(rng), build_(build) {}
+RandProgramGen::RandProgramGen(std::mt19937_64& rng, const BuildParams& build) : rng_(rng), build_(build) {
+  std::mt19937_64 copy = rng;
+  aux_.seed(copy() ^ 0x1AB1ACE);
+}
 
 unsigned RandProgramGen::pick(unsigned lo, unsigned hi) { return lo + static_cast<unsigned>(rng_() % (hi - lo + 1)); }
 
@@ -331,6 +334,7 @@ void RandProgramGen::store(unsigned index, bool whole) {
   fp.mem_writes.push_back({job_.out_lo + at, job_.out_lo + at + bytes});
   const unsigned op = emit_dma(args, kKindStore, fp);
   job_.output_stores.push_back({op, job_.out_lo + at});
+  last_store_ = {op, job_.out_lo + at + bytes};
   if (whole) pool_[index].stored = true;
   stored_shapes_.push_back({at, mem_pitch, row_bytes, static_cast<uint16_t>(rows), t.ref.fmt, row_bytes / size});
 }
@@ -515,8 +519,18 @@ void RandProgramGen::vec() {
     outs.push_back({slot, cols});
     return true;
   };
-  const unsigned out_fmt = pick(0, 2);
-  ok = output(3, v.cols, out_fmt, frac_for(out_fmt));
+  // An in-place output takes the ref of row input r0, whose rows share no line.
+  const snr_ref_t first = v.r[0];
+  const bool in_place = config_.in_place_pct && aux_() % 100 < config_.in_place_pct &&
+                        first.pitch >= row_lines(v.cols, first.fmt);
+  const unsigned out_fmt = in_place ? first.fmt : pick(0, 2);
+  if (in_place) {
+    v.r[3] = ref(first.line, first.pitch, first.fmt, frac_for(first.fmt));
+    outs.push_back({3, v.cols});
+    ++job_.in_place_ops;
+  } else {
+    ok = output(3, v.cols, out_fmt, frac_for(out_fmt));
+  }
   if (fn == SNR_VEC_LN_FWD) ok = ok && output(4, v.cols, SNR_FMT_INT32, 16) && output(5, 1, SNR_FMT_INT32, 16);
   if (fn == SNR_VEC_GELU) ok = ok && output(4, v.cols, SNR_FMT_INT32, 16);
   if (!ok) return;
@@ -814,6 +828,7 @@ RandJob RandProgramGen::generate(const RandJobConfig& config) {
   in_next_ = 0;
   out_next_ = 0;
   looped_ = false;
+  last_store_ = {UINT32_MAX, 0};
   const unsigned slice = config.index % kRandSlices;
   const uint64_t half = config.cls == SNR_CLASS_TRAIN ? 0 : kRandScratchSize / 2;
   job_.cls = config.cls;
@@ -848,8 +863,20 @@ RandJob RandProgramGen::generate(const RandJobConfig& config) {
   emit_dma(images, kKindLoadAbs, fp);
   for (unsigned id = 0; id < SNR_NUM_TABLES; ++id) table_load(id);
 
-  // BODY
+  // PROBES OF THE PIN AND THE FLIP
   const bool train = config.cls == SNR_CLASS_TRAIN;
+  if (config.pin_probe && !train) {
+    for (unsigned entry = kRandEntryMaster; entry <= kRandEntryWork; ++entry) {
+      const int index = load_versioned(0, entry);
+      if (index >= 0) store(static_cast<unsigned>(index), true);
+    }
+  }
+  if (config.dirty && train) {
+    const int index = load_new(dim(8), dim(40), pick(0, 2), {});
+    if (index >= 0) store_versioned(static_cast<unsigned>(index), pick(kRandEntryMaster, kRandEntryWork));
+  }
+
+  // BODY
   const unsigned budget = kRandProgLines - 12;
   for (unsigned n = 0; n < config.body_ops && job_.program.size() + 6 < budget; ++n) {
     compact();
@@ -885,6 +912,11 @@ RandJob RandProgramGen::generate(const RandJobConfig& config) {
     if (pool_[k].live && pool_[k].produced && !pool_[k].stored) store(k, true);
   }
   finish_masks();
+  if (last_store_.first + 1 == job_.program.size()) {
+    job_.tail_store_op = last_store_.first;
+    job_.tail_hi = last_store_.second;
+    job_.tail_lo = (last_store_.second - 1) & ~uint64_t{15};
+  }
   job_.last_op = train && config.commit ? job_.program.commit() : job_.program.end();
   job_.kinds.push_back(train && config.commit ? kKindCommit : kKindEnd);
   return job_;

@@ -92,6 +92,9 @@ struct RandJobConfig {
   unsigned body_ops = 16;  // generated ops before the final stores
   unsigned scale = 1;  // multiplies the GEMM and vector sizes
   const RandTableSet* tables = nullptr;
+  unsigned in_place_pct = 0;  // vector ops that write r3 over r0 where the layout allows
+  bool pin_probe = false;  // inference: load and store every versioned entry first
+  bool dirty = false;  // training: write a shadow first, so a commit flips an entry
 };
 
 // One generated job: its program, input images and the spans it may write.
@@ -111,6 +114,10 @@ struct RandJob {
   std::vector<std::pair<unsigned, uint64_t>> output_stores;  // op and first output address it writes
   unsigned last_op = 0;
   unsigned concurrent_pairs = 0;  // ops with an unordered earlier op of another unit
+  unsigned in_place_ops = 0;  // vector ops that write r3 over r0
+  // The store just ahead of the final END or COMMIT and its last beat, or none.
+  unsigned tail_store_op = UINT32_MAX;
+  uint64_t tail_lo = 0, tail_hi = 0;
 };
 
 class RandProgramGen {
@@ -168,6 +175,7 @@ class RandProgramGen {
   void finish_masks();
 
   std::mt19937_64& rng_;
+  std::mt19937_64 aux_;  // draws that leave the main stream of a seed as it was
   const BuildParams build_;
   RandJobConfig config_;
   RandJob job_;
@@ -185,6 +193,7 @@ class RandProgramGen {
   std::vector<StoredShape> stored_shapes_;
   bool in_loop_ = false;
   bool looped_ = false;
+  std::pair<unsigned, uint64_t> last_store_{UINT32_MAX, 0};  // op and end address of the latest store
 };
 
 }  // namespace tb

@@ -3,6 +3,8 @@
 #include <deque>
 #include <map>
 #include <memory>
+#include <set>
+#include <unordered_map>
 
 #include "rand_program.h"
 #include "tests.h"
@@ -23,7 +25,13 @@ struct ScenarioOptions {
   bool small_infer_ring = false;
   bool slow_shadows = false;  // shadow write responses held, so commits drain for a while
   unsigned infer_gap = 4000;  // mean cycles between inference doorbells
+  unsigned in_place_pct = 15;  // vector ops that write r3 over r0
+  unsigned aim_pct = 0;  // committing steps whose last write response is held for an aimed abort or doorbell
+  bool aim_aborts = false;  // half of the aims are aborts, else all are doorbells
+  bool require_windows = false;  // fail unless aimed aborts and doorbells land on both sides of the flip
 };
+
+enum AimKind : unsigned { kAimNone, kAimAbort, kAimDoorbell };
 
 struct Tracked {
   RandJob job;
@@ -36,6 +44,28 @@ struct Tracked {
   bool read_error = false, write_error = false;
   uint64_t error_addr = 0;
   std::vector<snr::Config> configs;  // active sets the block may have taken, training only
+  size_t span = 0;  // index of an inference job's doorbell-to-end span
+  unsigned aim = kAimNone;  // training: what lands after its last write response
+  bool aim_armed = false;  // its last write response is held
+  uint64_t aim_cycle = 0;  // the aimed abort or doorbell was accepted
+  int64_t aim_target = 0, aim_lead = 0;  // offset aimed at, and the correction used for it
+  unsigned aim_infer = 0;  // index of the aimed inference job
+};
+
+// What a job stopped by an abort or an error may have done: a run from its
+// start without the abort or the injected error, and a run with the error.
+struct Bounds {
+  uint32_t flags = 0;  // status bits 7 to 4 that either run sets
+  uint64_t loss = 0, norm = 0;
+  bool norm_sat = false;
+  std::vector<snr::TableEvent> tables;  // loads of the run without the error, in order
+  std::array<uint64_t, snr::STAT_COUNT> stats{};
+  std::unordered_map<uint64_t, std::vector<uint8_t>> writes;  // values either run writes
+};
+
+struct ErrorWindow {
+  uint32_t info;  // ERR_INFO of the error
+  uint64_t first, last;  // its error response on the bus, and its status word seen
 };
 
 // Runs random programs of both classes as jobs on the block and the model.
@@ -47,19 +77,31 @@ struct Tracked {
 // that gives the job's own results is kept.
 class Scenario {
  public:
-  Scenario(Harness& h, const ScenarioOptions& options) : h_(h), options_(options), gen_(h.rng, h.build) {}
+  Scenario(Harness& h, const ScenarioOptions& options) : h_(h), options_(options), gen_(h.rng, h.build) {
+    std::mt19937_64 copy = h.rng;
+    aim_rng_.seed(copy() ^ 0xC0113171);
+  }
   void run();
 
  private:
   void setup();
-  void post(unsigned cls);
+  void post(unsigned cls, bool probe = false);
   void process();
   void fetched(unsigned cls, Tracked& job);
   void ended(unsigned cls, Tracked& job);
   void run_model_job(snr::Model& model, unsigned cls, const Tracked& job, snr::JobRecord* record);
-  void run_training(Tracked& job, snr::JobRecord* record);
+  void choose_config(Tracked& job);
   bool model_matches(const snr::Model& model, const Tracked& job, uint32_t status);
   void compare_status(const Tracked& job, uint32_t block, uint32_t model, const std::string& what);
+  Bounds bounds(const snr::Model& start, unsigned cls, const Tracked& job);
+  void check_stopped(Tracked& job, const snr::Model& before, const snr::JobRecord& record, uint32_t block,
+                     size_t tables_run, const std::string& what);
+  bool check_written(const snr::Model& before, const Bounds& b, uint64_t lo, uint64_t hi, const std::string& what);
+  bool write_error_late_ok(const Tracked& job);
+  void apply_tables(unsigned cls, const std::vector<snr::TableEvent>& events, size_t from, size_t to);
+  std::vector<snr::TableEvent> take_tables(unsigned cls);
+  void aim_at_commit();
+  void classify_aim(const Tracked& job, unsigned outcome);
   void sync_from_block(uint64_t lo, uint64_t hi);
   void sync_shadows();
   void abort();
@@ -88,10 +130,21 @@ class Scenario {
   snr::Config config_before_{};
   bool reset_done_ = false;
   uint64_t reset_at_ = 0;
-  bool stats_exact_ = true, err_info_exact_ = true;
-  std::array<bool, 2> tables_exact_{{true, true}};
-  bool step_exact_ = true;
-  bool act_exact_ = true;
+  // Allowed outcomes where the specification leaves a register to timing.
+  std::array<std::set<uint32_t>, 2> table_sets_;  // TABLE_STATUS bits of each class
+  std::array<int64_t, snr::STAT_COUNT> stat_lo_{}, stat_hi_{};  // offsets from the model's counters
+  std::vector<ErrorWindow> error_windows_;  // since the last reset
+  bool step_exact_ = true;  // the last training job ended without an abort or error
+  uint64_t loss_max_ = 0, norm_max_ = 0;
+  bool norm_sat_allowed_ = false;
+  std::vector<snr::Config> act_allowed_;  // empty when the model's active set is exact
+  std::vector<std::pair<uint64_t, uint64_t>> infer_spans_;  // doorbell to status word of every inference job
+
+  // aim at the commit
+  int64_t flip_aborted_ = 0, flip_committed_ = 40;  // offsets that gave each outcome, closest to the flip
+  int64_t status_offset_ = 24;  // last write response to the status write, as last seen
+  int64_t aim_lead_ = 0;  // acceptance less response latency of an aimed write
+  std::mt19937_64 aim_rng_;  // aims draw apart from the main stream
   std::map<std::string, unsigned> cover_;
   uint32_t train_base_ = 0, train_limit_ = 0, infer_base_ = 0, infer_limit_ = 0;
 };
@@ -122,11 +175,17 @@ void Scenario::setup() {
                                kRandVersionedSize),
                  SNR_TT_OK, "versioned entry");
   }
+  for (unsigned cls = 0; cls < 2; ++cls) table_sets_[cls] = {h_.model.tables[cls].status_bits()};
+  stat_lo_.fill(0);
+  stat_hi_.fill(0);
+  error_windows_.clear();
+  act_allowed_.clear();
+  step_exact_ = true;
 }
 
 // JOBS
 
-void Scenario::post(unsigned cls) {
+void Scenario::post(unsigned cls, bool probe) {
   RandJobConfig config;
   config.cls = cls;
   config.index = posted_[cls];
@@ -136,13 +195,20 @@ void Scenario::post(unsigned cls) {
   config.body_ops = options_.body_ops;
   config.scale = cls == SNR_CLASS_TRAIN ? 2 : 1;
   config.tables = &tables_;
+  config.pin_probe = probe;
+  config.in_place_pct = options_.in_place_pct;
+  const bool aim = config.commit && options_.aim_pct && aim_rng_() % 100 < options_.aim_pct;
+  config.dirty = aim;
   Tracked job;
   job.job = gen_.generate(config);
+  if (aim && job.job.tail_store_op != UINT32_MAX)
+    job.aim = options_.aim_aborts && aim_rng_() % 2 == 0 ? kAimAbort : kAimDoorbell;
   for (const auto& input : job.job.inputs) h_.mem_load(input.first, input.second);
   h_.mem_load(job.job.image_addr, job.job.program.image());
   h_.note_program(cls == SNR_CLASS_TRAIN ? "training program" : "inference program", job.job.program);
   for (unsigned k = 0; k < job.job.kinds.size(); ++k) hit(std::string("op ") + rand_kind_name(job.job.kinds[k]));
   cover_["ops free to overlap an earlier op of another unit"] += job.job.concurrent_pairs;
+  cover_["vector op in place"] += job.job.in_place_ops;
 
   // injected bus errors, at most one per job
   if (options_.errors && h_.rng() % 100 < 20) {
@@ -164,6 +230,10 @@ void Scenario::post(unsigned cls) {
   ++ring_jobs_[cls];
   h_.doorbell(cls);
   open_[cls].back().doorbell_cycle = h_.last_write_cycle();
+  if (cls == SNR_CLASS_INFER) {
+    open_[cls].back().span = infer_spans_.size();
+    infer_spans_.push_back({h_.last_write_cycle(), UINT64_MAX});
+  }
   std::string text = "cycle " + std::to_string(h_.last_write_cycle()) + ": doorbell of " +
                      (cls == SNR_CLASS_TRAIN ? "training" : "inference") + " job " + std::to_string(posted_[cls] - 1) +
                      ", " + std::to_string(job.job.program.size()) + " ops";
@@ -210,22 +280,37 @@ bool Scenario::model_matches(const snr::Model& model, const Tracked& job, uint32
   return true;
 }
 
+// A late write error is reported at the END or COMMIT only when its store
+// was stopped by preemption between the burst and its response, so training
+// must have been held by an inference job in that time.
+bool Scenario::write_error_late_ok(const Tracked& job) {
+  if (job.job.cls != SNR_CLASS_TRAIN) return false;
+  for (const auto& error : h_.env.mem.error_log()) {
+    if (!error.write || error.issue_cycle < job.doorbell_cycle) continue;
+    const uint64_t end = (error.addr & ~uint64_t{15}) + 16 * error.beats;
+    if (error.addr >= job.error_addr + 16 || end <= job.error_addr) continue;
+    for (const auto& span : infer_spans_)
+      if (span.first <= error.response_cycle && error.issue_cycle <= span.second) return true;
+  }
+  return false;
+}
+
 void Scenario::compare_status(const Tracked& job, uint32_t block, uint32_t model, const std::string& what) {
-  const bool write_error = job.write_error && (block & SNR_STATUS_CODE_MASK) >> SNR_STATUS_CODE_SHIFT == SNR_ERR_WR_RESP;
-  if (write_error) {
-    // A late write error ends the job at its store or at the END or COMMIT
-    // it reaches after the store has answered.
-    const unsigned op = (block & SNR_STATUS_OP_MASK) >> SNR_STATUS_OP_SHIFT;
-    const bool store = std::find_if(job.job.output_stores.begin(), job.job.output_stores.end(),
-                                     [&](const std::pair<unsigned, uint64_t>& s) { return s.first == op; }) !=
-                       job.job.output_stores.end();
-    h_.expect(op == job.job.last_op || store || block == model,
-              what + ": write error reported at op " + std::to_string(op) + ", neither a store nor the last op");
-    h_.expect((block & SNR_STATUS_OUTCOME_MASK) == SNR_OUTCOME_ERROR, what + ": write error outcome");
-    hit("write error at " + std::string(op == job.job.last_op ? "the last op" : "the store"));
+  const unsigned code = (block & SNR_STATUS_CODE_MASK) >> SNR_STATUS_CODE_SHIFT;
+  const unsigned op = (block & SNR_STATUS_OP_MASK) >> SNR_STATUS_OP_SHIFT;
+  const unsigned model_op = (model & SNR_STATUS_OP_MASK) >> SNR_STATUS_OP_SHIFT;
+  const uint32_t head = SNR_STATUS_OUTCOME_MASK | SNR_STATUS_CODE_MASK;
+  if (job.write_error && code == SNR_ERR_WR_RESP && op != model_op) {
+    h_.expect(op == job.job.last_op && write_error_late_ok(job),
+              what + ": write error reported at op " + std::to_string(op) + ", not at its store (op " +
+                  std::to_string(model_op) + "), and its store was not stopped by a preemption");
+    h_.expect_eq(block & head, model & head, what + ": outcome and code of a late write error");
+    hit("write error at the last op");
     return;
   }
-  h_.expect_eq(block, model, what + ": status word");
+  if (code == SNR_ERR_WR_RESP) hit("write error at the store");
+  h_.expect_eq(block & (head | SNR_STATUS_OP_MASK), model & (head | SNR_STATUS_OP_MASK),
+               what + ": outcome, code and op index of the status word");
 }
 
 void Scenario::sync_from_block(uint64_t lo, uint64_t hi) {
@@ -247,6 +332,10 @@ void Scenario::fetched(unsigned cls, Tracked& job) {
   job.fetched = true;
   if (cls != SNR_CLASS_TRAIN) return;
   h_.model.start_job(snr::CLS_TRAIN);
+  if (job.aim != kAimNone) {
+    h_.env.mem.hold_b(job.job.tail_lo, job.job.tail_hi);
+    job.aim_armed = true;
+  }
 
   // A shadow write accepted before the descriptor fetch must be seen. One
   // accepted after it may be seen or not, so both sets stay candidates and
@@ -261,27 +350,188 @@ void Scenario::fetched(unsigned cls, Tracked& job) {
   }
 }
 
-void Scenario::run_training(Tracked& job, snr::JobRecord* record) {
-  size_t chosen = 0;
+// Picks the active set that gives the job's own results. Where several do,
+// or none (a stopped job), each of them stays allowed for ACT_*.
+void Scenario::choose_config(Tracked& job) {
+  act_allowed_.clear();
   if (job.configs.size() > 1) {
     const uint32_t block = h_.status_word(job.slot);
-    for (size_t k = 0; k < job.configs.size(); ++k) {
+    std::vector<snr::Config> matched;
+    for (const auto& config : job.configs) {
       snr::Model copy(h_.model);
-      copy.active = job.configs[k];
+      copy.active = config;
       snr::JobRecord trial;
       run_model_job(copy, SNR_CLASS_TRAIN, job, &trial);
-      if (block != 0 && model_matches(copy, job, trial.status)) {
-        chosen = k;
+      if (block != 0 && model_matches(copy, job, trial.status)) matched.push_back(config);
+    }
+    act_allowed_ = matched.empty() ? job.configs : matched;
+    hit(std::string("config write near a training start, ") +
+        (matched.size() == 1 ? (matched[0].lr == job.configs[0].lr && matched[0].mu == job.configs[0].mu &&
+                                        matched[0].gscale == job.configs[0].gscale
+                                    ? "taken"
+                                    : "not taken")
+                             : "either"));
+    if (act_allowed_.size() == 1) act_allowed_.clear();
+    h_.model.active = matched.empty() ? job.configs[0] : matched[0];
+  } else if (!job.configs.empty()) {
+    h_.model.active = job.configs[0];
+  }
+}
+
+std::vector<snr::TableEvent> Scenario::take_tables(unsigned cls) {
+  std::vector<snr::TableEvent> events;
+  for (const auto& event : h_.model.table_log)
+    if (event.cls == cls) events.push_back(event);
+  h_.model.table_log.clear();
+  return events;
+}
+
+// Every candidate of TABLE_STATUS goes through loads [from, to) of a job.
+void Scenario::apply_tables(unsigned cls, const std::vector<snr::TableEvent>& events, size_t from, size_t to) {
+  std::set<uint32_t> next;
+  for (uint32_t bits : table_sets_[cls]) {
+    if (from == 0) next.insert(bits);
+    for (size_t k = 0; k < to; ++k) {
+      const unsigned shift = 3 * events[k].table;
+      uint32_t field = bits >> shift & 7;
+      const unsigned active = field >> 2 & 1;
+      if (events[k].ok) {
+        field = (field | 1u << (active ^ 1)) ^ 4u;
+      } else {
+        field &= ~(1u << (active ^ 1));
+      }
+      bits = (bits & ~(7u << shift)) | field << shift;
+      if (k + 1 >= from) next.insert(bits);
+    }
+  }
+  table_sets_[cls] = next;
+}
+
+Bounds Scenario::bounds(const snr::Model& start, unsigned cls, const Tracked& job) {
+  Bounds b;
+  std::vector<std::pair<uint64_t, uint8_t>> trace;
+  for (unsigned pass = 0; pass < 2; ++pass) {
+    if (pass == 1 && !job.read_error && !job.write_error) break;
+    snr::Model copy(start);
+    copy.write_trace = &trace;
+    copy.table_log.clear();
+    snr::JobRecord record;
+    if (pass == 0) {
+      copy.clear_injected_errors();
+      copy.run_job(static_cast<snr::Class>(cls), &record);
+    } else {
+      run_model_job(copy, cls, job, &record);
+    }
+    copy.write_trace = nullptr;
+    b.flags |= record.status & (SNR_STATUS_STEP_INVALID | SNR_STATUS_WR_ERR | SNR_STATUS_RD_ERR | SNR_STATUS_LOSS_SAT);
+    if (pass == 0) {
+      b.loss = copy.step.loss;
+      b.norm = copy.step.norm;
+      b.norm_sat = copy.step.norm_sat;
+      for (const auto& event : copy.table_log)
+        if (event.cls == cls) b.tables.push_back(event);
+      b.stats = copy.stats;
+    }
+  }
+  for (const auto& write : trace) b.writes[write.first].push_back(write.second);
+  return b;
+}
+
+// A stopped job leaves every byte it may write with its old value or with a
+// value that the job writes there in a run without the abort or the error.
+bool Scenario::check_written(const snr::Model& before, const Bounds& b, uint64_t lo, uint64_t hi, const std::string& what) {
+  uint64_t bad = 0, first = 0;
+  for (uint64_t addr = lo; addr < hi; ++addr) {
+    const uint8_t got = h_.env.mem.byte(addr);
+    if (got == before.mem.read8(addr)) continue;
+    const auto it = b.writes.find(addr);
+    if (it != b.writes.end() && std::find(it->second.begin(), it->second.end(), got) != it->second.end()) continue;
+    if (bad++ == 0) first = addr;
+  }
+  h_.expect(bad == 0, what + ": " + std::to_string(bad) + " bytes hold neither their old value nor one the job writes, first at " +
+                          hex32(first));
+  sync_from_block(lo, hi);
+  return bad == 0;
+}
+
+// Status word, memory, registers and counters of a job that an abort or an
+// error stopped, against the bounds of the specification. The model then
+// takes the block's outcome, so later jobs are compared exactly.
+void Scenario::check_stopped(Tracked& job, const snr::Model& before, const snr::JobRecord& record, uint32_t block,
+                             size_t tables_run, const std::string& what) {
+  const unsigned cls = job.job.cls;
+  const Bounds b = bounds(before, cls, job);
+  const uint32_t flags = SNR_STATUS_STEP_INVALID | SNR_STATUS_WR_ERR | SNR_STATUS_RD_ERR | SNR_STATUS_LOSS_SAT;
+  const unsigned outcome = block & SNR_STATUS_OUTCOME_MASK;
+  const unsigned code = (block & SNR_STATUS_CODE_MASK) >> SNR_STATUS_CODE_SHIFT;
+
+  // status word
+  if (outcome == SNR_OUTCOME_ABORTED) {
+    h_.expect_eq(block & ~flags, record.status & ~flags, what + ": aborted status word");
+  } else {
+    compare_status(job, block, record.status, what);
+  }
+  h_.expect((block & flags & ~b.flags) == 0, what + ": status flags " + hex32(block & flags) +
+                                                  " beyond those of a run without the stop, " + hex32(b.flags));
+  if (outcome == SNR_OUTCOME_ERROR && code == SNR_ERR_RD_RESP)
+    h_.expect((block & SNR_STATUS_RD_ERR) != 0, what + ": read error without its flag");
+  if (outcome == SNR_OUTCOME_ERROR && code == SNR_ERR_WR_RESP)
+    h_.expect((block & SNR_STATUS_WR_ERR) != 0, what + ": write error without its flag");
+  sync_from_block(job.slot + SNR_DESC_STATUS_OFFSET, job.slot + SNR_DESC_STATUS_OFFSET + 4);
+
+  // memory the job may have written
+  check_written(before, b, job.job.out_lo, job.job.out_hi, what + " output");
+  if (cls == SNR_CLASS_TRAIN) {
+    // The next step writes the same shadows once it has started.
+    const bool next_started = open_[0].size() > 1 && open_[0][1].fetched;
+    for (unsigned entry = kRandEntryMaster; entry <= kRandEntryWork; ++entry) {
+      const uint64_t base = rand_versioned_base(entry, h_.model.tt[entry].committed ? 0 : 1);
+      if (next_started) {
+        sync_from_block(base, base + kRandVersionedSize);
+      } else {
+        check_written(before, b, base, base + kRandVersionedSize, what + ": shadow of entry " + std::to_string(entry));
+      }
+    }
+    hit(next_started ? "stopped step, shadows left to the next step" : "stopped step, shadows checked");
+  }
+
+  // class flags as the status word reports them
+  snr::StepState& step = h_.model.step;
+  step.wr_err[cls] = (block & SNR_STATUS_WR_ERR) != 0;
+  step.rd_err[cls] = (block & SNR_STATUS_RD_ERR) != 0;
+  if (cls == SNR_CLASS_TRAIN) {
+    step.step_invalid = (block & SNR_STATUS_STEP_INVALID) != 0;
+    step.loss_sat = (block & SNR_STATUS_LOSS_SAT) != 0;
+    step_exact_ = false;
+    loss_max_ = b.loss;
+    norm_max_ = b.norm;
+    norm_sat_allowed_ = b.norm_sat;
+  }
+
+  // tiles and bytes lie between none and what the run without the stop counts
+  for (unsigned index : {snr::STAT_TILES, snr::STAT_DMA_BYTES}) {
+    const int64_t model_part = static_cast<int64_t>(h_.model.stats[index] - before.stats[index]);
+    const int64_t full = static_cast<int64_t>(b.stats[index] - before.stats[index]);
+    stat_lo_[index] -= model_part;
+    stat_hi_[index] += std::max<int64_t>(full - model_part, 0);
+  }
+
+  // Table loads are not stopped: every load ahead of the failing op ran,
+  // and those behind it may have.
+  apply_tables(cls, b.tables, outcome == SNR_OUTCOME_ABORTED ? 0 : tables_run, b.tables.size());
+
+  if (outcome == SNR_OUTCOME_ERROR) {
+    uint64_t first = job.doorbell_cycle;
+    for (const auto& error : h_.env.mem.error_log()) {
+      const uint64_t end = (error.addr & ~uint64_t{15}) + 16 * error.beats;
+      if (error.issue_cycle >= job.doorbell_cycle && error.addr < job.error_addr + 16 && job.error_addr < end) {
+        first = error.response_cycle;
         break;
       }
     }
-    hit(std::string("config write near a training start, ") + (chosen == 0 ? "taken" : "not taken"));
-    act_exact_ = false;
-  } else {
-    act_exact_ = true;
+    const uint32_t info = code | cls << 8 | (block & SNR_STATUS_OP_MASK);
+    error_windows_.push_back({info, first, h_.env.cycle()});
   }
-  if (!job.configs.empty()) h_.model.active = job.configs[chosen];
-  run_model_job(h_.model, SNR_CLASS_TRAIN, job, record);
 }
 
 void Scenario::ended(unsigned cls, Tracked& job) {
@@ -295,8 +545,10 @@ void Scenario::ended(unsigned cls, Tracked& job) {
   if (block & SNR_STATUS_STEP_INVALID) hit("training step invalid");
   if (block & SNR_STATUS_LOSS_SAT) hit("training loss saturated");
   snr::JobRecord record;
+  const bool stopped = outcome == SNR_OUTCOME_ABORTED || outcome == SNR_OUTCOME_ERROR;
 
   if (cls == SNR_CLASS_INFER) {
+    infer_spans_[job.span].second = h_.env.cycle();
     // Both orders against a training step that the model has not run yet.
     const bool training_open = h_.model.job[snr::CLS_TRAIN].active && !open_[SNR_CLASS_TRAIN].empty() &&
                                !open_[SNR_CLASS_TRAIN].front().model_done;
@@ -305,7 +557,7 @@ void Scenario::ended(unsigned cls, Tracked& job) {
       snr::Model before(h_.model);
       before.start_job(snr::CLS_INFER);
       run_model_job(before, cls, job, &record);
-      if (!model_matches(before, job, record.status) && !job.write_error) {
+      if (!model_matches(before, job, record.status) && !job.write_error && !stopped) {
         snr::Model after(h_.model);
         snr::JobRecord train_record;
         const Tracked& step = open_[SNR_CLASS_TRAIN].front();
@@ -322,54 +574,50 @@ void Scenario::ended(unsigned cls, Tracked& job) {
       run_model_job(h_.model, SNR_CLASS_TRAIN, step, &record);
       step.model_done = true;
       step.model_status = record.status;
+      const auto events = take_tables(SNR_CLASS_TRAIN);
+      apply_tables(SNR_CLASS_TRAIN, events, events.size(), events.size());
       hit("inference pinned a step that committed while it waited");
     }
     h_.model.start_job(snr::CLS_INFER);
+    const snr::Model before(h_.model);
     run_model_job(h_.model, cls, job, &record);
-    compare_status(job, block, record.status, what);
-    if (job.write_error || job.read_error) {
-      err_info_exact_ = err_info_exact_ && !job.write_error;
-      tables_exact_[cls] = false;
-      stats_exact_ = false;
+    const auto events = take_tables(cls);
+    if (stopped) {
+      check_stopped(job, before, record, block, events.size(), what);
+    } else {
+      compare_status(job, block, record.status, what);
+      h_.expect_eq(block & ~(SNR_STATUS_OP_MASK | SNR_STATUS_CODE_MASK | SNR_STATUS_OUTCOME_MASK),
+                   record.status & ~(SNR_STATUS_OP_MASK | SNR_STATUS_CODE_MASK | SNR_STATUS_OUTCOME_MASK),
+                   what + ": status flags");
+      apply_tables(cls, events, events.size(), events.size());
+      h_.compare_region({job.job.out_lo, job.job.out_hi, what + " output"});
     }
-    // An error stops the ops in flight part way, like an abort, so what the
-    // job stored is left to timing.
-    if (outcome == SNR_OUTCOME_ERROR) sync_from_block(job.job.out_lo, job.job.out_hi);
-    if (job.write_error) sync_from_block(job.slot + SNR_DESC_STATUS_OFFSET, job.slot + SNR_DESC_STATUS_OFFSET + 4);
-    h_.compare_region({job.job.out_lo, job.job.out_hi, what + " output"});
     return;
   }
 
   // training
+  if (job.aim_armed) h_.env.mem.release_b();
+  if (job.aim != kAimNone) classify_aim(job, outcome);
   if (job.model_done) {
     h_.expect_eq(block, job.model_status, what + ": status word against the model run ahead of an inference job");
-  } else if (outcome == SNR_OUTCOME_ABORTED) {
-    h_.expect(aborted_any_ && abort_cycle_ >= job.doorbell_cycle, what + " ended aborted with no abort written while it ran");
-    h_.model.request_abort(snr::AbortTiming::kBeforeFlip, 0);
-    run_training(job, &record);
-    h_.expect_eq(block & (SNR_STATUS_OUTCOME_MASK | SNR_STATUS_CODE_MASK | SNR_STATUS_OP_MASK),
-                 record.status & (SNR_STATUS_OUTCOME_MASK | SNR_STATUS_CODE_MASK | SNR_STATUS_OP_MASK),
-                 what + ": aborted status word");
-  } else {
-    run_training(job, &record);
-    compare_status(job, block, record.status, what);
-  }
-  const bool clean = outcome == SNR_OUTCOME_COMMITTED || outcome == SNR_OUTCOME_DONE || outcome == SNR_OUTCOME_DISCARDED;
-  if (!clean || job.write_error || job.read_error) {
-    step_exact_ = false;
-    stats_exact_ = false;
-    tables_exact_[cls] = false;
-    err_info_exact_ = err_info_exact_ && !job.write_error;
-  } else {
     step_exact_ = true;
+  } else {
+    if (outcome == SNR_OUTCOME_ABORTED)
+      h_.expect(aborted_any_ && abort_cycle_ >= job.doorbell_cycle, what + " ended aborted with no abort written while it ran");
+    choose_config(job);
+    const snr::Model before(h_.model);
+    if (outcome == SNR_OUTCOME_ABORTED) h_.model.request_abort(snr::AbortTiming::kBeforeFlip, 0);
+    run_model_job(h_.model, SNR_CLASS_TRAIN, job, &record);
+    const auto events = take_tables(cls);
+    if (stopped) {
+      check_stopped(job, before, record, block, events.size(), what);
+    } else {
+      h_.expect_eq(block, record.status, what + ": status word");
+      apply_tables(cls, events, events.size(), events.size());
+      step_exact_ = true;
+      h_.compare_region({job.job.out_lo, job.job.out_hi, what + " output"});
+    }
   }
-  if (outcome == SNR_OUTCOME_ABORTED || outcome == SNR_OUTCOME_ERROR) {
-    sync_from_block(job.job.out_lo, job.job.out_hi);
-    sync_shadows();
-  }
-  if (outcome == SNR_OUTCOME_ABORTED || job.write_error)
-    sync_from_block(job.slot + SNR_DESC_STATUS_OFFSET, job.slot + SNR_DESC_STATUS_OFFSET + 4);
-  h_.compare_region({job.job.out_lo, job.job.out_hi, what + " output"});
   // The next training job may already be writing the shadows, so only the
   // committed regions are compared here. A shadow is compared when a later
   // commit makes it the committed region, and at the end.
@@ -381,34 +629,48 @@ void Scenario::ended(unsigned cls, Tracked& job) {
   }
 }
 
+// Fetches and ends in the order they happened on the bus. A job ends when
+// its status write is answered, and only then is its status word in memory.
 void Scenario::process() {
-  // Ends, each once its status word is in memory. A training job's end
-  // comes before the next descriptor fetch of its ring on the bus.
-  auto ends = [&](unsigned cls) {
-    while (!open_[cls].empty() && h_.status_word(open_[cls].front().slot) != 0) {
-      Tracked& job = open_[cls].front();
-      if (!job.fetched) fetched(cls, job);
-      ended(cls, job);
-      open_[cls].pop_front();
-      refresh_errors();
-    }
+  auto status_time = [&](const Tracked& job) {
+    const uint64_t addr = (job.slot + SNR_DESC_STATUS_OFFSET) & ~uint64_t{15};
+    const auto& log = h_.env.mem.b_log();
+    for (auto it = log.rbegin(); it != log.rend() && it->issue_cycle >= job.doorbell_cycle; ++it)
+      if (it->addr == addr) return it->response_cycle;
+    return h_.env.cycle();
   };
-  ends(SNR_CLASS_TRAIN);
-  for (unsigned cls = 0; cls < 2; ++cls) {
-    while (fetches_[cls] < fetch_log_[cls].size()) {
-      const uint64_t cycle = fetch_log_[cls][fetches_[cls]];
-      ++fetches_[cls];
-      for (auto& job : open_[cls]) {
+  while (true) {
+    uint64_t best = UINT64_MAX;
+    int kind = -1;
+    unsigned which = 0;
+    for (unsigned cls = 0; cls < 2; ++cls) {
+      if (!open_[cls].empty() && h_.status_word(open_[cls].front().slot) != 0) {
+        const uint64_t at = status_time(open_[cls].front());
+        if (at < best) best = at, kind = 1, which = cls;
+      }
+    }
+    for (unsigned cls = 0; cls < 2; ++cls) {
+      if (fetches_[cls] < fetch_log_[cls].size() && fetch_log_[cls][fetches_[cls]] < best)
+        best = fetch_log_[cls][fetches_[cls]], kind = 0, which = cls;
+    }
+    if (kind < 0) break;
+    if (kind == 0) {
+      ++fetches_[which];
+      for (auto& job : open_[which]) {
         if (!job.fetched) {
-          job.fetch_cycle = cycle;
-          fetched(cls, job);
+          job.fetch_cycle = best;
+          fetched(which, job);
           break;
         }
       }
+      continue;
     }
+    Tracked& job = open_[which].front();
+    if (!job.fetched) fetched(which, job);
+    ended(which, job);
+    open_[which].pop_front();
+    refresh_errors();
   }
-  ends(SNR_CLASS_INFER);
-  ends(SNR_CLASS_TRAIN);
 }
 
 // HOST ACTIONS
@@ -431,6 +693,7 @@ bool Scenario::wait_for(unsigned target, uint64_t max_cycles) {
   const uint64_t end = h_.env.cycle() + max_cycles;
   while (h_.env.cycle() < end) {
     process();
+    aim_at_commit();
     const uint32_t state = h_.reg_read(SNR_REG_STATE);
     const bool running = (state & SNR_STATE_TRAIN_ACTIVE) && !(state & SNR_STATE_INFER_ACTIVE);
     if (target == 4 && (state & SNR_STATE_COMMIT_BUSY)) return true;
@@ -461,6 +724,95 @@ void Scenario::abort() {
           std::to_string(h_.env.mem.reads_outstanding()) + " read and " + std::to_string(h_.env.mem.writes_outstanding()) +
           " write bursts open");
   aborted_any_ = true;
+}
+
+// A committing step's last write response is held. Once it is ready, it is
+// released and an abort or an inference doorbell is written a chosen number
+// of cycles later, so that it lands between that response and the step's
+// status write. Aborts close in on the flip from both sides.
+void Scenario::aim_at_commit() {
+  if (open_[0].empty()) return;
+  Tracked& step = open_[0].front();
+  if (!step.aim_armed || !h_.env.mem.b_held()) return;
+  step.aim_armed = false;
+
+  // The commit follows the response at once only with no other unit busy
+  // and no inference job open.
+  const uint32_t state = h_.reg_read(SNR_REG_STATE);
+  const bool quiet = (state & SNR_STATE_TRAIN_ACTIVE) && !(state & SNR_STATE_INFER_ACTIVE) && open_[1].empty() &&
+                     (busy_units() & ~1u) == 0;
+  if (!quiet || (step.aim == kAimDoorbell && posted_[1] >= options_.infer_jobs)) {
+    h_.env.mem.release_b();
+    hit("aim at the commit skipped, other work open");
+    step.aim = kAimNone;
+    return;
+  }
+
+  const int64_t lo = step.aim == kAimAbort ? flip_aborted_ : 0;
+  const int64_t last = std::max<int64_t>(status_offset_ - 1, 0);
+  const int64_t hi = std::max(step.aim == kAimAbort ? std::min(flip_committed_, last) : last, lo);
+  step.aim_target = lo + static_cast<int64_t>(aim_rng_() % static_cast<uint64_t>(hi - lo + 1));
+  step.aim_lead = aim_lead_;
+  h_.env.axil.set_max_delay(0);
+  h_.env.mem.release_b();
+  const uint64_t released = h_.env.cycle();
+  while (static_cast<int64_t>(h_.env.cycle() - released) < step.aim_target - step.aim_lead) h_.env.step();
+  if (step.aim == kAimAbort) {
+    const AxilAccess done = h_.env.access(true, SNR_REG_ABORT, SNR_ABORT_REQUEST);
+    abort_cycle_ = done.accept_cycle;
+    aborted_any_ = true;
+    step.aim_cycle = done.accept_cycle;
+  } else {
+    post(SNR_CLASS_INFER, true);
+    step.aim_cycle = h_.last_write_cycle();
+    step.aim_infer = posted_[1] - 1;
+  }
+  h_.env.axil.set_max_delay(3);
+  h_.note("cycle " + std::to_string(step.aim_cycle) + ": " + (step.aim == kAimAbort ? "abort" : "inference doorbell") +
+          " aimed " + std::to_string(step.aim_target) + " cycles after the step's last write response");
+}
+
+// Where the aimed abort or doorbell landed, from the bus: after the step's
+// last write response and before its status write is inside the commit.
+void Scenario::classify_aim(const Tracked& step, unsigned outcome) {
+  if (step.aim_cycle == 0) return;
+  uint64_t response = 0, status = UINT64_MAX;
+  for (const auto& record : h_.env.mem.b_log()) {
+    const uint64_t end = (record.addr & ~uint64_t{15}) + 16 * record.beats;
+    if (record.issue_cycle >= step.fetch_cycle && record.addr < step.job.tail_hi && step.job.tail_lo < end)
+      response = record.response_cycle;
+  }
+  for (const auto& record : h_.env.mem.aw_log()) {
+    if (record.cycle >= step.fetch_cycle && record.addr == ((step.slot + SNR_DESC_STATUS_OFFSET) & ~uint64_t{15})) {
+      status = record.cycle;
+      break;
+    }
+  }
+  if (response == 0) {
+    hit("aim at the commit, response not seen");
+    return;
+  }
+  const int64_t offset = static_cast<int64_t>(step.aim_cycle) - static_cast<int64_t>(response);
+  aim_lead_ = offset - step.aim_target + step.aim_lead;
+  const bool inside = step.aim_cycle >= response && step.aim_cycle < status;
+  h_.note("aimed " + std::string(step.aim == kAimAbort ? "abort" : "doorbell") + " landed " + std::to_string(offset) +
+          " cycles after the last write response, status write at " +
+          (status == UINT64_MAX ? std::string("none") : std::to_string(status - response)));
+  if (status != UINT64_MAX && status - response < 64) status_offset_ = static_cast<int64_t>(status - response);
+  if (step.aim == kAimAbort && outcome == SNR_OUTCOME_ABORTED) flip_aborted_ = std::max(flip_aborted_, offset + 1);
+  if (step.aim == kAimAbort && outcome == SNR_OUTCOME_COMMITTED) flip_committed_ = std::min(flip_committed_, offset);
+  if (!inside) {
+    hit("aim at the commit, landed outside");
+    return;
+  }
+  if (step.aim == kAimAbort) {
+    if (outcome == SNR_OUTCOME_ABORTED) hit("abort in the commit drain, step aborted");
+    if (outcome == SNR_OUTCOME_COMMITTED) hit("abort at the commit flip, step committed");
+    return;
+  }
+  bool open = false;
+  for (const auto& job : open_[1]) open = open || job.job.index == step.aim_infer;
+  hit(open ? "doorbell in the commit, new step pinned" : "doorbell ahead of the commit, old step pinned");
 }
 
 void Scenario::config_write() {
@@ -524,10 +876,6 @@ void Scenario::mid_reset() {
     fetch_log_[cls].clear();
   }
   refresh_errors();
-  stats_exact_ = false;
-  err_info_exact_ = false;
-  tables_exact_ = {{false, false}};
-  step_exact_ = false;
   aborted_any_ = false;
   config_before_ = snr::Config{};
   setup();
@@ -539,56 +887,105 @@ void Scenario::mid_reset() {
 
 void Scenario::finish() {
   h_.compare_memory("memory at the end");
-  struct Named {
-    uint32_t offset;
-    const char* name;
-    bool check;
+  auto exact = [&](uint32_t offset, const char* name) {
+    h_.expect_eq(h_.reg_read(offset), h_.model.reg_read(offset).data, name);
   };
-  const Named registers[] = {
-      {SNR_REG_IRQ_STATUS, "IRQ_STATUS", true},
-      {SNR_REG_STATE, "STATE", true},
-      {SNR_REG_ERR_INFO, "ERR_INFO", err_info_exact_},
-      {SNR_REG_TRAIN_RING_HEAD, "TRAIN_RING_HEAD", true},
-      {SNR_REG_INFER_RING_HEAD, "INFER_RING_HEAD", true},
-      {SNR_REG_ACT_LR, "ACT_LR", act_exact_},
-      {SNR_REG_ACT_MU, "ACT_MU", act_exact_},
-      {SNR_REG_ACT_GSCALE, "ACT_GSCALE", act_exact_},
-      {SNR_REG_ACT_TWIN_BASE, "ACT_TWIN_BASE", true},
-      {SNR_REG_ACT_TWIN_LIMIT, "ACT_TWIN_LIMIT", true},
-      {SNR_REG_TT_COMMITTED_LO, "TT_COMMITTED_LO", true},
-      {SNR_REG_TT_COMMITTED_HI, "TT_COMMITTED_HI", true},
-      {SNR_REG_TT_DIRTY_LO, "TT_DIRTY_LO", true},
-      {SNR_REG_TT_DIRTY_HI, "TT_DIRTY_HI", true},
-      {SNR_REG_LOSS_LO, "LOSS_LO", step_exact_},
-      {SNR_REG_LOSS_HI, "LOSS_HI", step_exact_},
-      {SNR_REG_NORM_LO, "NORM_LO", step_exact_},
-      {SNR_REG_NORM_HI, "NORM_HI", step_exact_},
-      {SNR_REG_STEP_FLAGS, "STEP_FLAGS", step_exact_ && tables_exact_[SNR_CLASS_INFER]},
-  };
-  for (const auto& r : registers) {
-    if (!r.check) {
-      hit(std::string("register not compared: ") + r.name);
-      continue;
+  exact(SNR_REG_IRQ_STATUS, "IRQ_STATUS");
+  exact(SNR_REG_STATE, "STATE");
+  exact(SNR_REG_TRAIN_RING_HEAD, "TRAIN_RING_HEAD");
+  exact(SNR_REG_INFER_RING_HEAD, "INFER_RING_HEAD");
+  exact(SNR_REG_ACT_TWIN_BASE, "ACT_TWIN_BASE");
+  exact(SNR_REG_ACT_TWIN_LIMIT, "ACT_TWIN_LIMIT");
+  exact(SNR_REG_TT_COMMITTED_LO, "TT_COMMITTED_LO");
+  exact(SNR_REG_TT_COMMITTED_HI, "TT_COMMITTED_HI");
+  exact(SNR_REG_TT_DIRTY_LO, "TT_DIRTY_LO");
+  exact(SNR_REG_TT_DIRTY_HI, "TT_DIRTY_HI");
+
+  // ERR_INFO: the last error taken. An error is taken between its response
+  // on the bus and its status word, so any error whose window reaches past
+  // the start of every other window may be the last.
+  const uint32_t err_info = h_.reg_read(SNR_REG_ERR_INFO);
+  if (error_windows_.empty()) {
+    exact(SNR_REG_ERR_INFO, "ERR_INFO");
+  } else {
+    uint64_t latest = 0;
+    for (const auto& window : error_windows_) latest = std::max(latest, window.first);
+    std::string allowed;
+    bool found = false;
+    for (const auto& window : error_windows_) {
+      if (window.last < latest) continue;
+      allowed += " " + hex32(window.info);
+      found = found || window.info == err_info;
     }
-    h_.expect_eq(h_.reg_read(r.offset), h_.model.reg_read(r.offset).data, r.name);
+    h_.expect(found, "ERR_INFO " + hex32(err_info) + " is none of the errors that may be the last:" + allowed);
+    hit(allowed.find(' ', 1) == std::string::npos ? "ERR_INFO exact" : "ERR_INFO one of several");
   }
+
+  // ACT_*: the set the last step took
+  const uint32_t act[3] = {h_.reg_read(SNR_REG_ACT_LR), h_.reg_read(SNR_REG_ACT_MU), h_.reg_read(SNR_REG_ACT_GSCALE)};
+  if (act_allowed_.empty()) {
+    h_.expect_eq(act[0], h_.model.active.lr, "ACT_LR");
+    h_.expect_eq(act[1], h_.model.active.mu, "ACT_MU");
+    h_.expect_eq(act[2], h_.model.active.gscale, "ACT_GSCALE");
+  } else {
+    bool found = false;
+    for (const auto& config : act_allowed_)
+      found = found || (config.lr == act[0] && config.mu == act[1] && config.gscale == act[2]);
+    h_.expect(found, "ACT_LR, ACT_MU, ACT_GSCALE " + hex32(act[0]) + " " + hex32(act[1]) + " " + hex32(act[2]) +
+                         " are neither configuration set the last step may have taken");
+    hit("ACT_* one of two sets");
+  }
+
+  // LOSS, NORM and STEP_FLAGS: exact after a clean step, else bounded by the
+  // run of the last step without its stop. The flags other than the norm
+  // saturation are those of the last status word of each class.
+  const uint64_t loss = h_.reg_read64(SNR_REG_LOSS_LO), norm = h_.reg_read64(SNR_REG_NORM_LO);
+  const uint32_t step_flags = h_.reg_read(SNR_REG_STEP_FLAGS), model_flags = h_.model.step.flags_word();
+  if (step_exact_) {
+    h_.expect_eq(loss, h_.model.step.loss, "LOSS");
+    h_.expect_eq(norm, h_.model.step.norm, "NORM");
+    h_.expect_eq(step_flags, model_flags, "STEP_FLAGS");
+  } else {
+    h_.expect(loss <= loss_max_, "LOSS " + std::to_string(loss) + " above a run of the stopped step, " + std::to_string(loss_max_));
+    h_.expect(norm <= norm_max_, "NORM " + std::to_string(norm) + " above a run of the stopped step, " + std::to_string(norm_max_));
+    h_.expect_eq(step_flags & ~SNR_STEP_NORM_SAT, model_flags & ~SNR_STEP_NORM_SAT, "STEP_FLAGS but the norm saturation");
+    h_.expect(!(step_flags & SNR_STEP_NORM_SAT) || norm_sat_allowed_, "STEP_FLAGS norm saturation that no run of the step sets");
+    hit("LOSS, NORM and STEP_FLAGS bounded by a stopped step");
+  }
+
   // TABLE_STATUS, class by class
-  const uint32_t tables_block = h_.reg_read(SNR_REG_TABLE_STATUS), tables_model = h_.model.reg_read(SNR_REG_TABLE_STATUS).data;
+  const uint32_t tables = h_.reg_read(SNR_REG_TABLE_STATUS);
   for (unsigned cls = 0; cls < 2; ++cls) {
-    const uint32_t mask = 0xFFFu << (12 * cls);
-    if (tables_exact_[cls]) h_.expect_eq(tables_block & mask, tables_model & mask, "TABLE_STATUS of class " + std::to_string(cls));
+    const uint32_t bits = tables >> (12 * cls) & 0xFFF;
+    h_.expect(table_sets_[cls].count(bits) != 0,
+              "TABLE_STATUS of class " + std::to_string(cls) + " " + hex32(bits) + " is none of the " +
+                  std::to_string(table_sets_[cls].size()) + " outcomes the loads allow");
+    if (table_sets_[cls].size() > 1) hit("TABLE_STATUS one of several");
   }
-  if (stats_exact_) {
-    for (unsigned index = 0; index < SNR_NUM_STATS; ++index) {
-      if (snr::stat_is_timing(index)) continue;
-      const uint64_t want = uint64_t{h_.model.reg_read(SNR_REG_STAT_HI(index)).data} << 32 |
-                            h_.model.reg_read(SNR_REG_STAT_LO(index)).data;
-      h_.expect_eq(h_.stat(index), want, "statistics counter " + std::to_string(index));
+
+  // statistics that do not depend on timing, within what stopped jobs may have done
+  for (unsigned index = 0; index < SNR_NUM_STATS; ++index) {
+    if (snr::stat_is_timing(index)) continue;
+    const int64_t want = static_cast<int64_t>(h_.model.stats[index]);
+    const int64_t got = static_cast<int64_t>(h_.stat(index));
+    const std::string name = "statistics counter " + std::to_string(index);
+    if (stat_lo_[index] == 0 && stat_hi_[index] == 0) {
+      h_.expect_eq(static_cast<uint64_t>(got), static_cast<uint64_t>(want), name);
+    } else {
+      h_.expect(got >= want + stat_lo_[index] && got <= want + stat_hi_[index],
+                name + " " + std::to_string(got) + " outside [" + std::to_string(want + stat_lo_[index]) + ", " +
+                    std::to_string(want + stat_hi_[index]) + "]");
+      hit("statistics bounded by stopped jobs");
     }
   }
   h_.env.step(4);
   h_.expect(h_.env.irq() == h_.model.irq(), "irq against the model");
   h_.expect(h_.env.mem.idle(), "AXI4 traffic still open at the end");
+  if (options_.require_windows) {
+    for (const char* bin : {"abort in the commit drain, step aborted", "abort at the commit flip, step committed",
+                            "doorbell in the commit, new step pinned"})
+      h_.expect(cover_[bin] > 0, std::string("no aimed run landed as: ") + bin);
+  }
   for (const auto& bin : cover_) std::printf("cover %s: %u\n", bin.first.c_str(), bin.second);
 }
 
@@ -653,6 +1050,7 @@ void Scenario::run() {
       next_infer_ = h_.env.cycle() + h_.rng() % (2 * options_.infer_gap);
     }
 
+    aim_at_commit();
     if (options_.aborts && h_.rng() % 400 == 0 && !open_[0].empty()) abort();
     if (options_.config_writes && h_.rng() % 150 == 0) config_write();
     if (options_.reset && !reset_done_ && h_.env.cycle() >= reset_at_) mid_reset();
@@ -669,6 +1067,7 @@ ScenarioOptions programs_options() {
   options.train_jobs = 16;
   options.infer_jobs = 20;
   options.body_ops = 24;
+  options.aim_pct = 30;
   return options;
 }
 
@@ -681,6 +1080,20 @@ ScenarioOptions faults_options(bool aborts) {
   options.small_infer_ring = true;
   options.slow_shadows = true;
   options.infer_gap = 2500;
+  options.aim_aborts = aborts;
+  return options;
+}
+
+// Every committing step is aimed at, half with an abort and half with an
+// inference doorbell, and each window must be hit.
+ScenarioOptions commit_options() {
+  ScenarioOptions options = programs_options();
+  options.train_jobs = 24;
+  options.infer_jobs = 16;
+  options.infer_gap = 12000;
+  options.aim_pct = 100;
+  options.aim_aborts = true;
+  options.require_windows = true;
   return options;
 }
 
@@ -707,10 +1120,20 @@ SNR_TEST(rand_scenario, kGroupSmall, 40000000) { run_scenario(h, faults_options(
 SNR_TEST(rand_aborts, kGroupSmall, 40000000) { run_scenario(h, faults_options(true), 0xA); }
 
 // Seed 2 of rand_scenario tripped the drain assertion before the DMA counted
-// queued scratchpad lines per class.
-SNR_TEST(rand_scenario_s2, kGroupSmall, 40000000) { run_scenario(h, faults_options(true), 0); }
+// queued scratchpad lines per class. It keeps the programs and bus timing of
+// that run, so it goes without the in-place ops and aims added since.
+SNR_TEST(rand_scenario_s2, kGroupSmall, 40000000) {
+  ScenarioOptions options = faults_options(true);
+  options.in_place_pct = 0;
+  options.aim_pct = 0;
+  run_scenario(h, options, 0);
+}
 SNR_TEST(rand_faults, kGroupSmall, 40000000) { run_scenario(h, faults_options(false), 0); }
 SNR_TEST(rand_faults_b, kGroupSmall, 40000000) { run_scenario(h, faults_options(false), 0xB); }
+
+// Aborts and inference doorbells written from the last write response of a
+// committing step up to its status write.
+SNR_TEST(rand_commit, kGroupSmall, 40000000) { run_scenario(h, commit_options(), 0xD); }
 
 }  // namespace tb
 
