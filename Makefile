@@ -131,19 +131,22 @@ train20: | $(BUILD_DIR)
 	@echo "train20: $(TRAIN_STEPS) steps match the model bit for bit"
 
 # SOAK
-# The random top-level tests on the small build over seeds 1 to SEEDS each,
-# then every known-failure test whose name ends in _s<seed> at that seed.
-# Runs outside CI. A log per run goes to $(SOAK_DIR), the summary lists the
-# failing seeds and adds up the cover points, and any failure fails the run.
+# The random top-level tests on one build (BUILD, small by default) over
+# seeds 1 to SEEDS each, then every known-failure test whose name ends in
+# _s<seed> at that seed. Runs outside CI. A log per run goes to $(SOAK_DIR),
+# the summary lists the failing seeds and adds up the cover points, and any
+# failure fails the run. The large build's testbench takes about 18 minutes
+# and several GB to compile.
 SEEDS       ?= 20
+BUILD       ?= small
 SOAK_JOBS   ?= 2
-SOAK_TESTS  ?= rand_programs rand_aborts rand_faults rand_scenario
-SOAK_DIR    := $(BUILD_DIR)/soak
-SOAK_BIN    := $(BUILD_DIR)/tb/small/obj/snr_tb
+SOAK_TESTS  ?= rand_programs rand_aborts rand_faults rand_scenario rand_commit
+SOAK_DIR    := $(BUILD_DIR)/soak/$(BUILD)
+SOAK_BIN    := $(BUILD_DIR)/tb/$(BUILD)/obj/snr_tb
 SOAK_TIMEOUT ?= 900
 
 soak: | $(BUILD_DIR)
-	$(MAKE) -C dv/tb build BUILD=small BUILD_DIR=$(ROOT)/$(BUILD_DIR)/tb
+	$(MAKE) -C dv/tb build BUILD=$(BUILD) BUILD_DIR=$(ROOT)/$(BUILD_DIR)/tb
 	@rm -rf $(SOAK_DIR) && mkdir -p $(SOAK_DIR)
 	@{ for t in $(SOAK_TESTS); do for s in $$(seq 1 $(SEEDS)); do echo "$$t $$s"; done; done; \
 	   for t in $$($(SOAK_BIN) --list known); do \
