@@ -26,6 +26,7 @@ struct ScenarioOptions {
   bool slow_shadows = false;  // shadow write responses held, so commits drain for a while
   unsigned infer_gap = 4000;  // mean cycles between inference doorbells
   unsigned in_place_pct = 15;  // vector ops that write r3 over r0
+  bool hold_write_errors = true;  // half of the failing training write responses come late
   unsigned aim_pct = 0;  // committing steps whose last write response is held for an aimed abort or doorbell
   bool aim_aborts = false;  // half of the aims are aborts, else all are doorbells
   bool require_windows = false;  // fail unless aimed aborts and doorbells land on both sides of the flip
@@ -43,6 +44,8 @@ struct Tracked {
   uint32_t model_status = 0;
   bool read_error = false, write_error = false;
   uint64_t error_addr = 0;
+  unsigned error_hold = 0;  // extra cycles before the failing write response
+  bool error_sent = false;  // the failing burst is out and its response is held
   std::vector<snr::Config> configs;  // active sets the block may have taken, training only
   size_t span = 0;  // index of an inference job's doorbell-to-end span
   unsigned aim = kAimNone;  // training: what lands after its last write response
@@ -101,6 +104,7 @@ class Scenario {
   void apply_tables(unsigned cls, const std::vector<snr::TableEvent>& events, size_t from, size_t to);
   std::vector<snr::TableEvent> take_tables(unsigned cls);
   void aim_at_commit();
+  void aim_at_write_error();
   void classify_aim(const Tracked& job, unsigned outcome);
   void sync_from_block(uint64_t lo, uint64_t hi);
   void sync_shadows();
@@ -145,6 +149,8 @@ class Scenario {
   int64_t status_offset_ = 24;  // last write response to the status write, as last seen
   int64_t aim_lead_ = 0;  // acceptance less response latency of an aimed write
   std::mt19937_64 aim_rng_;  // aims draw apart from the main stream
+  unsigned shadow_hold_ = 0;  // extra cycles of every shadow write response
+  size_t aw_seen_ = 0;  // write addresses looked at for a held failing burst
   std::map<std::string, unsigned> cover_;
   uint32_t train_base_ = 0, train_limit_ = 0, infer_base_ = 0, infer_limit_ = 0;
 };
@@ -221,6 +227,11 @@ void Scenario::post(unsigned cls, bool probe) {
     }
   }
 
+  // A late response leaves time for a preemption to stop the store first.
+  if (job.write_error && cls == SNR_CLASS_TRAIN && options_.hold_write_errors && aim_rng_() % 2 == 0)
+    job.error_hold = 300 + static_cast<unsigned>(aim_rng_() % 1500);
+  if (job.error_hold) hit("training write error response held");
+
   const bool irq = h_.rng() % 4 != 0;
   job.slot = h_.post(cls, descriptor(job.job.prog_line, static_cast<uint16_t>(job.job.program.size()), job.job.image_addr,
                                      irq, job.job.args));
@@ -245,10 +256,13 @@ void Scenario::post(unsigned cls, bool probe) {
 
 void Scenario::refresh_errors() {
   h_.env.mem.clear_errors();
+  h_.env.mem.clear_delays();
+  if (shadow_hold_) h_.env.mem.add_delay(kRandVersioned, rand_versioned_base(kRandEntryWork, 1) + kRandVersionedSize, 0, shadow_hold_);
   for (unsigned cls = 0; cls < 2; ++cls) {
     for (const auto& job : open_[cls]) {
       if (job.read_error) h_.env.mem.add_error(job.error_addr, job.error_addr + 16, true, false);
       if (job.write_error) h_.env.mem.add_error(job.error_addr, job.error_addr + 16, false, true);
+      if (job.error_hold) h_.env.mem.add_delay(job.error_addr, job.error_addr + 16, 0, job.error_hold);
     }
   }
 }
@@ -772,6 +786,35 @@ void Scenario::aim_at_commit() {
           " aimed " + std::to_string(step.aim_target) + " cycles after the step's last write response");
 }
 
+// Once the failing burst of a training store with a late response is sent,
+// an inference doorbell stops the store, which may then answer before that
+// response, so the error is reported at the END or COMMIT.
+void Scenario::aim_at_write_error() {
+  const auto& log = h_.env.mem.aw_log();
+  for (; aw_seen_ < log.size(); ++aw_seen_) {
+    if (open_[0].empty() || !open_[0].front().error_hold) continue;
+    Tracked& step = open_[0].front();
+    const uint64_t end = (log[aw_seen_].addr & ~uint64_t{15}) + 16 * log[aw_seen_].beats;
+    if (log[aw_seen_].addr < step.error_addr + 16 && step.error_addr < end && step.fetched &&
+        log[aw_seen_].cycle >= step.fetch_cycle)
+      step.error_sent = true;
+  }
+  if (open_[0].empty() || !open_[0].front().error_sent) return;
+  Tracked& step = open_[0].front();
+  for (const auto& error : h_.env.mem.error_log()) {
+    if (error.write && error.issue_cycle >= step.fetch_cycle && error.addr < step.error_addr + 16 &&
+        step.error_addr < (error.addr & ~uint64_t{15}) + 16 * error.beats) {
+      step.error_sent = false;
+      return;
+    }
+  }
+  // This doorbell may come on top of the scenario's inference jobs.
+  if (open_[1].size() >= (1u << ring_log2_[1])) return;
+  step.error_sent = false;
+  hit("doorbell while a failing write response is held");
+  post(SNR_CLASS_INFER);
+}
+
 // Where the aimed abort or doorbell landed, from the bus: after the step's
 // last write response and before its status write is inside the commit.
 void Scenario::classify_aim(const Tracked& step, unsigned outcome) {
@@ -1011,9 +1054,9 @@ void Scenario::run() {
     }
   };
   if (options_.slow_shadows) {
-    const unsigned extra = 200 + static_cast<unsigned>(h_.rng() % 1300);
-    h_.env.mem.add_delay(kRandVersioned, rand_versioned_base(kRandEntryWork, 1) + kRandVersionedSize, 0, extra);
-    h_.note("shadow write responses held " + std::to_string(extra) + " cycles");
+    shadow_hold_ = 200 + static_cast<unsigned>(h_.rng() % 1300);
+    refresh_errors();
+    h_.note("shadow write responses held " + std::to_string(shadow_hold_) + " cycles");
   }
   setup();
   config_before_ = h_.model.shadow;
@@ -1051,6 +1094,7 @@ void Scenario::run() {
     }
 
     aim_at_commit();
+    aim_at_write_error();
     if (options_.aborts && h_.rng() % 400 == 0 && !open_[0].empty()) abort();
     if (options_.config_writes && h_.rng() % 150 == 0) config_write();
     if (options_.reset && !reset_done_ && h_.env.cycle() >= reset_at_) mid_reset();
@@ -1126,6 +1170,7 @@ SNR_TEST(rand_scenario_s2, kGroupSmall, 40000000) {
   ScenarioOptions options = faults_options(true);
   options.in_place_pct = 0;
   options.aim_pct = 0;
+  options.hold_write_errors = false;
   run_scenario(h, options, 0);
 }
 SNR_TEST(rand_faults, kGroupSmall, 40000000) { run_scenario(h, faults_options(false), 0); }
