@@ -724,8 +724,8 @@ below. When the job ends:
   0 and at most what the full run adds. The commit and discard counters
   follow the outcome exactly.
 
-The job's status word, ``ACT_*`` and the tensor table are exact, and the
-job changes no committed region.
+The outcome, code and op index of the status word, ``ACT_*`` and the
+tensor table are exact, and the job changes no committed region.
 
 Error codes
 -----------
