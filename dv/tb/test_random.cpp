@@ -106,6 +106,7 @@ class Scenario {
   void aim_at_commit();
   void aim_at_write_error();
   void classify_aim(const Tracked& job, unsigned outcome);
+  void compare_step_registers(bool at_end, const std::string& when);
   void sync_from_block(uint64_t lo, uint64_t hi);
   void sync_shadows();
   void abort();
@@ -632,6 +633,10 @@ void Scenario::ended(unsigned cls, Tracked& job) {
       h_.compare_region({job.job.out_lo, job.job.out_hi, what + " output"});
     }
   }
+  // Until the next step is fetched, the step registers are this step's.
+  if (fetches_[0] == fetch_log_[0].size() && !(open_[0].size() > 1 && open_[0][1].fetched))
+    compare_step_registers(false, what + ", at its end: ");
+
   // The next training job may already be writing the shadows, so only the
   // committed regions are compared here. A shadow is compared when a later
   // commit makes it the committed region, and at the end.
@@ -928,6 +933,66 @@ void Scenario::mid_reset() {
 
 // COMPARISON AT THE END
 
+// ACT_*, LOSS, NORM, STEP_FLAGS and TABLE_STATUS against the model, or
+// against the set or range that a stopped job allows. Between jobs only the
+// training fields are compared, because inference jobs keep running.
+void Scenario::compare_step_registers(bool at_end, const std::string& when) {
+  const size_t fetches = fetch_log_[0].size();
+  const uint32_t act[3] = {h_.reg_read(SNR_REG_ACT_LR), h_.reg_read(SNR_REG_ACT_MU), h_.reg_read(SNR_REG_ACT_GSCALE)};
+  const uint64_t loss = h_.reg_read64(SNR_REG_LOSS_LO), norm = h_.reg_read64(SNR_REG_NORM_LO);
+  const uint32_t step_flags = h_.reg_read(SNR_REG_STEP_FLAGS);
+  const uint32_t tables = h_.reg_read(SNR_REG_TABLE_STATUS);
+  if (fetch_log_[0].size() != fetches) {
+    hit("step registers not compared, next step fetched");
+    return;
+  }
+
+  // ACT_*: the set the last step took
+  if (act_allowed_.empty()) {
+    h_.expect_eq(act[0], h_.model.active.lr, when + "ACT_LR");
+    h_.expect_eq(act[1], h_.model.active.mu, when + "ACT_MU");
+    h_.expect_eq(act[2], h_.model.active.gscale, when + "ACT_GSCALE");
+  } else {
+    bool found = false;
+    for (const auto& config : act_allowed_)
+      found = found || (config.lr == act[0] && config.mu == act[1] && config.gscale == act[2]);
+    h_.expect(found, when + "ACT_LR, ACT_MU, ACT_GSCALE " + hex32(act[0]) + " " + hex32(act[1]) + " " + hex32(act[2]) +
+                         " are neither configuration set the last step may have taken");
+    hit("ACT_* one of two sets");
+  }
+
+  // LOSS, NORM and STEP_FLAGS: exact after a clean step, else bounded by the
+  // run of the last step without its stop. The flags other than the norm
+  // saturation are those of the last status word of each class.
+  const uint32_t mask = at_end ? 0x7Fu : 0x1Fu;
+  const uint32_t model_flags = h_.model.step.flags_word() & mask;
+  if (step_exact_) {
+    h_.expect_eq(loss, h_.model.step.loss, when + "LOSS");
+    h_.expect_eq(norm, h_.model.step.norm, when + "NORM");
+    h_.expect_eq(step_flags & mask, model_flags, when + "STEP_FLAGS");
+  } else {
+    h_.expect(loss <= loss_max_, when + "LOSS " + std::to_string(loss) + " above a run of the stopped step, " +
+                                     std::to_string(loss_max_));
+    h_.expect(norm <= norm_max_, when + "NORM " + std::to_string(norm) + " above a run of the stopped step, " +
+                                     std::to_string(norm_max_));
+    h_.expect_eq(step_flags & mask & ~SNR_STEP_NORM_SAT, model_flags & ~SNR_STEP_NORM_SAT,
+                 when + "STEP_FLAGS but the norm saturation");
+    h_.expect(!(step_flags & SNR_STEP_NORM_SAT) || norm_sat_allowed_,
+              when + "STEP_FLAGS norm saturation that no run of the step sets");
+    hit("LOSS, NORM and STEP_FLAGS bounded by a stopped step");
+  }
+
+  // TABLE_STATUS, class by class
+  for (unsigned cls = 0; cls < (at_end ? 2u : 1u); ++cls) {
+    const uint32_t bits = tables >> (12 * cls) & 0xFFF;
+    h_.expect(table_sets_[cls].count(bits) != 0,
+              when + "TABLE_STATUS of class " + std::to_string(cls) + " " + hex32(bits) + " is none of the " +
+                  std::to_string(table_sets_[cls].size()) + " outcomes the loads allow");
+    if (table_sets_[cls].size() > 1) hit("TABLE_STATUS one of several");
+  }
+  if (!at_end) hit("step registers compared at a step's end");
+}
+
 void Scenario::finish() {
   h_.compare_memory("memory at the end");
   auto exact = [&](uint32_t offset, const char* name) {
@@ -964,47 +1029,7 @@ void Scenario::finish() {
     hit(allowed.find(' ', 1) == std::string::npos ? "ERR_INFO exact" : "ERR_INFO one of several");
   }
 
-  // ACT_*: the set the last step took
-  const uint32_t act[3] = {h_.reg_read(SNR_REG_ACT_LR), h_.reg_read(SNR_REG_ACT_MU), h_.reg_read(SNR_REG_ACT_GSCALE)};
-  if (act_allowed_.empty()) {
-    h_.expect_eq(act[0], h_.model.active.lr, "ACT_LR");
-    h_.expect_eq(act[1], h_.model.active.mu, "ACT_MU");
-    h_.expect_eq(act[2], h_.model.active.gscale, "ACT_GSCALE");
-  } else {
-    bool found = false;
-    for (const auto& config : act_allowed_)
-      found = found || (config.lr == act[0] && config.mu == act[1] && config.gscale == act[2]);
-    h_.expect(found, "ACT_LR, ACT_MU, ACT_GSCALE " + hex32(act[0]) + " " + hex32(act[1]) + " " + hex32(act[2]) +
-                         " are neither configuration set the last step may have taken");
-    hit("ACT_* one of two sets");
-  }
-
-  // LOSS, NORM and STEP_FLAGS: exact after a clean step, else bounded by the
-  // run of the last step without its stop. The flags other than the norm
-  // saturation are those of the last status word of each class.
-  const uint64_t loss = h_.reg_read64(SNR_REG_LOSS_LO), norm = h_.reg_read64(SNR_REG_NORM_LO);
-  const uint32_t step_flags = h_.reg_read(SNR_REG_STEP_FLAGS), model_flags = h_.model.step.flags_word();
-  if (step_exact_) {
-    h_.expect_eq(loss, h_.model.step.loss, "LOSS");
-    h_.expect_eq(norm, h_.model.step.norm, "NORM");
-    h_.expect_eq(step_flags, model_flags, "STEP_FLAGS");
-  } else {
-    h_.expect(loss <= loss_max_, "LOSS " + std::to_string(loss) + " above a run of the stopped step, " + std::to_string(loss_max_));
-    h_.expect(norm <= norm_max_, "NORM " + std::to_string(norm) + " above a run of the stopped step, " + std::to_string(norm_max_));
-    h_.expect_eq(step_flags & ~SNR_STEP_NORM_SAT, model_flags & ~SNR_STEP_NORM_SAT, "STEP_FLAGS but the norm saturation");
-    h_.expect(!(step_flags & SNR_STEP_NORM_SAT) || norm_sat_allowed_, "STEP_FLAGS norm saturation that no run of the step sets");
-    hit("LOSS, NORM and STEP_FLAGS bounded by a stopped step");
-  }
-
-  // TABLE_STATUS, class by class
-  const uint32_t tables = h_.reg_read(SNR_REG_TABLE_STATUS);
-  for (unsigned cls = 0; cls < 2; ++cls) {
-    const uint32_t bits = tables >> (12 * cls) & 0xFFF;
-    h_.expect(table_sets_[cls].count(bits) != 0,
-              "TABLE_STATUS of class " + std::to_string(cls) + " " + hex32(bits) + " is none of the " +
-                  std::to_string(table_sets_[cls].size()) + " outcomes the loads allow");
-    if (table_sets_[cls].size() > 1) hit("TABLE_STATUS one of several");
-  }
+  compare_step_registers(true, "");
 
   // statistics that do not depend on timing, within what stopped jobs may have done
   for (unsigned index = 0; index < SNR_NUM_STATS; ++index) {
