@@ -911,6 +911,14 @@ RandJob RandProgramGen::generate(const RandJobConfig& config) {
   for (unsigned k = 0; k < pool_.size() && job_.program.size() + 1 < kRandProgLines; ++k) {
     if (pool_[k].live && pool_[k].produced && !pool_[k].stored) store(k, true);
   }
+  // A step to be aimed at ends with a store, whose last response is held.
+  if (config.dirty && last_store_.first + 1 != job_.program.size() && job_.program.size() + 2 < kRandProgLines) {
+    int index = -1;
+    for (unsigned k = 0; k < pool_.size(); ++k)
+      if (pool_[k].live) index = static_cast<int>(k);
+    if (index < 0) index = load_new(dim(8), dim(40), pick(0, 2), {});
+    if (index >= 0) store(static_cast<unsigned>(index), true);
+  }
   finish_masks();
   if (last_store_.first + 1 == job_.program.size()) {
     job_.tail_store_op = last_store_.first;

@@ -147,7 +147,8 @@ class Scenario {
 
   // aim at the commit
   int64_t flip_aborted_ = 0, flip_committed_ = 40;  // offsets that gave each outcome, closest to the flip
-  int64_t status_offset_ = 24;  // last write response to the status write, as last seen
+  int64_t status_offset_ = 12;  // last write response to the status write, as last seen
+  int64_t pin_new_from_ = 0;  // doorbell offsets below this pinned the old step
   int64_t aim_lead_ = 0;  // acceptance less response latency of an aimed write
   std::mt19937_64 aim_rng_;  // aims draw apart from the main stream
   unsigned shadow_hold_ = 0;  // extra cycles of every shadow write response
@@ -208,8 +209,7 @@ void Scenario::post(unsigned cls, bool probe) {
   config.dirty = aim;
   Tracked job;
   job.job = gen_.generate(config);
-  if (aim && job.job.tail_store_op != UINT32_MAX)
-    job.aim = options_.aim_aborts && aim_rng_() % 2 == 0 ? kAimAbort : kAimDoorbell;
+  if (aim && job.job.tail_store_op != UINT32_MAX) job.aim = kAimDoorbell;
   for (const auto& input : job.job.inputs) h_.mem_load(input.first, input.second);
   h_.mem_load(job.job.image_addr, job.job.program.image());
   h_.note_program(cls == SNR_CLASS_TRAIN ? "training program" : "inference program", job.job.program);
@@ -425,27 +425,35 @@ void Scenario::apply_tables(unsigned cls, const std::vector<snr::TableEvent>& ev
 Bounds Scenario::bounds(const snr::Model& start, unsigned cls, const Tracked& job) {
   Bounds b;
   std::vector<std::pair<uint64_t, uint8_t>> trace;
-  for (unsigned pass = 0; pass < 2; ++pass) {
-    if (pass == 1 && !job.read_error && !job.write_error) break;
-    snr::Model copy(start);
-    copy.write_trace = &trace;
-    copy.table_log.clear();
-    snr::JobRecord record;
-    if (pass == 0) {
-      copy.clear_injected_errors();
-      copy.run_job(static_cast<snr::Class>(cls), &record);
-    } else {
-      run_model_job(copy, cls, job, &record);
-    }
-    copy.write_trace = nullptr;
-    b.flags |= record.status & (SNR_STATUS_STEP_INVALID | SNR_STATUS_WR_ERR | SNR_STATUS_RD_ERR | SNR_STATUS_LOSS_SAT);
-    if (pass == 0) {
-      b.loss = copy.step.loss;
-      b.norm = copy.step.norm;
-      b.norm_sat = copy.step.norm_sat;
-      for (const auto& event : copy.table_log)
-        if (event.cls == cls) b.tables.push_back(event);
-      b.stats = copy.stats;
+  // A step that may have taken either configuration set is run with each.
+  std::vector<snr::Config> configs = {start.active};
+  if (cls == SNR_CLASS_TRAIN && job.configs.size() > 1) configs = job.configs;
+  for (size_t k = 0; k < configs.size(); ++k) {
+    for (unsigned pass = 0; pass < 2; ++pass) {
+      if (pass == 1 && !job.read_error && !job.write_error) break;
+      snr::Model copy(start);
+      copy.active = configs[k];
+      copy.write_trace = &trace;
+      copy.table_log.clear();
+      snr::JobRecord record;
+      if (pass == 0) {
+        copy.clear_injected_errors();
+        copy.run_job(static_cast<snr::Class>(cls), &record);
+      } else {
+        run_model_job(copy, cls, job, &record);
+      }
+      copy.write_trace = nullptr;
+      b.flags |= record.status & (SNR_STATUS_STEP_INVALID | SNR_STATUS_WR_ERR | SNR_STATUS_RD_ERR | SNR_STATUS_LOSS_SAT);
+      if (pass == 0) {
+        b.loss = std::max(b.loss, copy.step.loss);
+        b.norm = std::max(b.norm, copy.step.norm);
+        b.norm_sat = b.norm_sat || copy.step.norm_sat;
+        if (k == 0) {
+          for (const auto& event : copy.table_log)
+            if (event.cls == cls) b.tables.push_back(event);
+        }
+        for (unsigned index = 0; index < snr::STAT_COUNT; ++index) b.stats[index] = std::max(b.stats[index], copy.stats[index]);
+      }
     }
   }
   for (const auto& write : trace) b.writes[write.first].push_back(write.second);
@@ -760,6 +768,17 @@ void Scenario::aim_at_commit() {
   const uint32_t state = h_.reg_read(SNR_REG_STATE);
   const bool quiet = (state & SNR_STATE_TRAIN_ACTIVE) && !(state & SNR_STATE_INFER_ACTIVE) && open_[1].empty() &&
                      (busy_units() & ~1u) == 0;
+  // Aborts and doorbells take turns at random, but a window not yet hit
+  // goes first.
+  if (options_.aim_aborts) {
+    const unsigned doorbells = cover_["doorbell in the commit, new step pinned"];
+    const unsigned aborts = std::min(cover_["abort in the commit drain, step aborted"],
+                                     cover_["abort at the commit flip, step committed"]);
+    step.aim = doorbells == 0 && aborts > 0   ? kAimDoorbell
+               : aborts == 0 && doorbells > 0 ? kAimAbort
+               : aim_rng_() % 2 == 0          ? kAimAbort
+                                              : kAimDoorbell;
+  }
   if (!quiet || (step.aim == kAimDoorbell && posted_[1] >= options_.infer_jobs)) {
     h_.env.mem.release_b();
     hit("aim at the commit skipped, other work open");
@@ -767,7 +786,7 @@ void Scenario::aim_at_commit() {
     return;
   }
 
-  const int64_t lo = step.aim == kAimAbort ? flip_aborted_ : 0;
+  const int64_t lo = step.aim == kAimAbort ? flip_aborted_ : pin_new_from_;
   const int64_t last = std::max<int64_t>(status_offset_ - 1, 0);
   const int64_t hi = std::max(step.aim == kAimAbort ? std::min(flip_committed_, last) : last, lo);
   step.aim_target = lo + static_cast<int64_t>(aim_rng_() % static_cast<uint64_t>(hi - lo + 1));
@@ -860,6 +879,7 @@ void Scenario::classify_aim(const Tracked& step, unsigned outcome) {
   }
   bool open = false;
   for (const auto& job : open_[1]) open = open || job.job.index == step.aim_infer;
+  if (!open) pin_new_from_ = std::max(pin_new_from_, offset + 1);
   hit(open ? "doorbell in the commit, new step pinned" : "doorbell ahead of the commit, old step pinned");
 }
 
@@ -1098,7 +1118,10 @@ void Scenario::run() {
     if (posted_[0] < options_.train_jobs && open_[0].size() < (1u << ring_log2_[0]) && h_.rng() % 8 == 0) post(SNR_CLASS_TRAIN);
 
     // inference doorbells at random times, so they land in every unit state
-    if (posted_[1] < options_.infer_jobs && open_[1].size() < (1u << ring_log2_[1]) && h_.env.cycle() >= next_infer_) {
+    // rand_commit keeps inference away from a step whose response is held.
+    const bool armed = options_.require_windows && !open_[0].empty() && open_[0].front().aim_armed;
+    if (!armed && posted_[1] < options_.infer_jobs && open_[1].size() < (1u << ring_log2_[1]) &&
+        h_.env.cycle() >= next_infer_) {
       // Half of the doorbells wait for a chosen unit to be busy with
       // training work, or for a commit, so every unit state gets preempted.
       if (h_.rng() % 2 == 0) wait_for(static_cast<unsigned>(h_.rng() % 5), 4000);
