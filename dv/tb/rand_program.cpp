@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstring>
+#include <stdexcept>
 
 namespace tb {
 
@@ -201,7 +202,10 @@ unsigned RandProgramGen::emit_dma(const DmaArgs& args, unsigned kind, Footprint 
   return index;
 }
 
+// An input larger than the slice would run into the next job's slice, whose
+// images are written while this job may still be reading.
 uint64_t RandProgramGen::input_bytes(const std::vector<uint8_t>& bytes, uint64_t align) {
+  if (bytes.size() > kRandSliceBytes) throw std::runtime_error("random input larger than a job's slice");
   uint64_t at = round16(in_next_) + 16 * pick(0, 3);
   // Now and then a footprint crosses a 4 KB boundary on purpose.
   if (chance(20)) at = ((at + 4095) & ~uint64_t{4095}) - 16 * pick(1, 8);
@@ -220,6 +224,7 @@ int RandProgramGen::load_new(unsigned rows, unsigned cols, unsigned fmt, const s
   const unsigned lines = row_lines(cols, fmt);
   const unsigned pitch = lines + (chance(15) ? pick(1, 2) : 0);
   const uint32_t mem_pitch = static_cast<uint32_t>(round16(row_bytes) + 16 * (chance(30) ? pick(1, 3) : 0));
+  if (uint64_t{rows - 1} * mem_pitch + row_bytes > kRandSliceBytes) return -1;
   const uint32_t total = (rows - 1) * pitch + lines;
   const uint32_t line = alloc(total, avoid);
   if (line == UINT32_MAX) return -1;
@@ -686,6 +691,7 @@ void RandProgramGen::loop() {
   if (out_at + count * out_stride > kRandSliceBytes) return;
   out_next_ = out_at + count * out_stride;
 
+  if (count * in_stride > kRandSliceBytes) return;
   std::vector<uint8_t> bytes(count * in_stride);
   for (auto& b : bytes) b = static_cast<uint8_t>(rng_());
   for (size_t at = 0; at + size <= bytes.size(); at += size) put_elem(bytes, at, fmt, value(fmt, chance(10) ? 1 : 0));

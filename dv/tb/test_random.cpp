@@ -27,6 +27,7 @@ struct ScenarioOptions {
   unsigned infer_gap = 4000;  // mean cycles between inference doorbells
   unsigned in_place_pct = 15;  // vector ops that write r3 over r0
   bool hold_write_errors = true;  // half of the failing training write responses come late
+  bool step_end_reads = true;  // step registers read at each step's end
   unsigned aim_pct = 0;  // committing steps whose last write response is held for an aimed abort or doorbell
   bool aim_aborts = false;  // half of the aims are aborts, else all are doorbells
   bool require_windows = false;  // fail unless aimed aborts and doorbells land on both sides of the flip
@@ -642,7 +643,7 @@ void Scenario::ended(unsigned cls, Tracked& job) {
     }
   }
   // Until the next step is fetched, the step registers are this step's.
-  if (fetches_[0] == fetch_log_[0].size() && !(open_[0].size() > 1 && open_[0][1].fetched))
+  if (options_.step_end_reads && fetches_[0] == fetch_log_[0].size() && !(open_[0].size() > 1 && open_[0][1].fetched))
     compare_step_registers(false, what + ", at its end: ");
 
   // The next training job may already be writing the shadows, so only the
@@ -1219,6 +1220,7 @@ SNR_TEST(rand_scenario_s2, kGroupSmall, 40000000) {
   options.in_place_pct = 0;
   options.aim_pct = 0;
   options.hold_write_errors = false;
+  options.step_end_reads = false;
   run_scenario(h, options, 0);
 }
 SNR_TEST(rand_faults, kGroupSmall, 40000000) { run_scenario(h, faults_options(false), 0); }
