@@ -944,6 +944,7 @@ void Scenario::mid_reset() {
     open_[cls].clear();
     fetch_log_[cls].clear();
   }
+  for (auto& span : infer_spans_) span.second = std::min(span.second, h_.env.cycle());
   refresh_errors();
   aborted_any_ = false;
   config_before_ = snr::Config{};
