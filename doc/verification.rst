@@ -70,8 +70,10 @@ model runs jobs atomically, so where the block interleaves two jobs the
 harness tells the model the order it observed (``start_job`` and
 ``run_job``). Where the specification leaves a result to timing (bursts of
 a store after a late write error, partial write-back under an abort), the
-affected uncommitted regions are left out of the compare, and the committed
-regions are always compared bit for bit.
+directed tests leave the affected uncommitted regions out of the compare,
+and the random tests check them against the bounds that the specification
+gives for a stopped job. The committed regions are always compared bit for
+bit.
 
 Function tables
 ---------------
@@ -471,7 +473,9 @@ loading the four standard tables. The body then draws from these ops:
 * optimizer accumulate (with and without FIRST) and update, in place or
   not, followed by the write-back of master, momentum and working copy,
 * one LOOP per program whose body loads, runs a vector op and stores, with
-  argument registers 2 and 3 stepping the input and output addresses.
+  argument registers 2 and 3 stepping the input and output addresses,
+* vector ops (15%) whose output ``r3`` takes the ref of their input ``r0``,
+  where that input's pitch keeps its rows on lines of their own.
 
 Operands come from earlier results when one fits, so ops of different units
 feed each other, and an output lands on an older tensor 30% of the time.
@@ -510,14 +514,38 @@ preempts training in every unit state. Options add:
 * writes of ``CFG_LR``, ``CFG_MU`` or ``CFG_GSCALE`` at random cycles,
 * a two-slot inference ring, so it wraps while training is preempted,
 * shadow write responses held 200 to 1,500 cycles,
+* the failing write response of half of the training jobs with a write
+  error held 300 to 1,800 cycles, with an inference doorbell rung once the
+  failing burst is out, so that a preemption can stop the store before its
+  response,
 * one reset at a random cycle with traffic open, and a read of ``ID`` whose
   valid rises in the first cycle after it.
+
+Steps that end in ``COMMIT`` can be aimed at (30% of them, every one in
+``rand_commit``). An aimed step ends with a store, and the response of that
+store's last burst is held until the scenario sees it waiting. In
+``rand_commit`` no inference doorbell rings meanwhile. If no other unit is busy and no
+inference job is open, the scenario releases it and writes ``ABORT``, or
+rings an inference doorbell, a chosen number of cycles later. Nothing else
+can hold the commit then, so the drain and the flip follow the response
+within a few cycles. The chosen offset closes in on the flip from both
+sides, using the outcomes seen so far, and a doorbell's offset starts past
+the latest one whose job pinned the old step. Each aim is an abort or a
+doorbell at random, except that a window not yet hit goes first. Where the
+write landed is read from
+the bus: it counts as in the commit when it was accepted after the step's
+last write response and before the step's status write. An aimed step
+first writes a shadow, so its commit flips an entry, and an aimed inference
+job first loads and stores every versioned entry, so its output shows the
+version it pinned.
 
 The model runs whole jobs, so the scenario tells it the order the block
 chose. A training job starts in the model when its descriptor fetch is seen
 on the bus, and every job ends in the model when its status word is in
-memory. Two orders are not visible at the ports, and for each the model runs
-both on copies and keeps the one that gives the job's own results:
+memory. Fetches and ends are taken in the order in which the fetch's
+address and the status write's response were seen on the bus. Two orders
+are not visible at the ports, and for each the model runs both on copies
+and keeps the one that gives the job's own results:
 
 * An inference job that arrives during a commit starts after the flip, so
   its pin may hold the step that was still running when it was fetched.
@@ -536,29 +564,50 @@ region, and at the end. At the end of the scenario every memory page either side
 compared, then the registers, the non-timing statistics counters and
 ``irq``. The bound assertions are on throughout.
 
-Some results are left to timing by the specification, and the model then
-takes them from the block:
+A job that ends aborted or in error is checked against the bounds that the
+specification gives for a stopped job, and the model then takes the
+block's outcome, so that later jobs are compared exactly again. The model
+runs the job three times from its start: as the block ended it (the abort
+before the first op, or up to the failing op), without the abort and the
+injected error (the full run), and with the error only. A step that may
+have taken either configuration set gets the second and third run with
+each.
 
-* An aborted training job is run in the model with the abort before its
-  first op. Its output slice, the shadow regions and its status word are
-  copied from the block, and the status word is checked for outcome, code
-  and op index only.
-* An error stops the job's ops in flight part way, as an abort does, so the
-  output slice (and for training the shadow regions) of a job that ends in
-  error is copied from the block. Its status word is compared in full.
-* A write error may end a job at its store or at the ``END`` or ``COMMIT``
-  it reaches after the store has answered, and either op index is
-  accepted.
+* The status word's outcome, code and op index must equal the first run's.
+  Its flag bits may be set only where one of the other runs sets them, and
+  the flag of the error that ended the job must be set.
+* A write error is reported at the failing store. The ``END`` or ``COMMIT``
+  index is accepted only for a training job in which an inference job was
+  open at some time between the failing burst's address and its response.
+* Every byte of the output slice, and of the shadows when the next step has
+  not yet started, must hold its value from before the job or a value that
+  one of the runs writes there. The model then takes those bytes from the
+  block.
+* ``TABLE_STATUS`` of each class is tracked as a set of candidates. A clean
+  job applies its table loads to every candidate, and a stopped one adds the
+  states after each prefix of its loads that the specification allows.
+* ``LOSS`` and ``NORM`` must not exceed the full run's values, and the
+  norm saturation flag may be set only if the full run sets it. The other
+  ``STEP_FLAGS`` bits are those of the last status word of each class.
+* The tile and DMA byte counters get a range, from nothing to the full
+  run's count for each stopped job. The commit and discard counters stay
+  exact.
+* ``ERR_INFO`` must hold one of the errors that can have been taken last.
+  Each error is taken between its error response on the bus and the moment
+  its status word is seen, so the candidates are the errors whose window
+  ends no earlier than the latest window starts.
+* ``ACT_*`` must hold one of the configuration sets whose run gives the
+  last step's own results, or either set where both or neither do.
 * At a reset, the jobs that ended are checked, every page is compared
   except the output slices and shadows of jobs in flight, and the model
-  takes the block's memory.
+  takes the block's memory. Everything is exact again from the reset on.
 
-After such a job the scenario also stops comparing what it may have
-changed out of order: ``LOSS``, ``NORM`` and ``STEP_FLAGS`` after a training
-job that did not end cleanly, ``TABLE_STATUS`` of the class, ``ERR_INFO``
-after an ambiguous write error, ``ACT_*`` after an ambiguous configuration
-write, and the statistics after any abort, error or reset. A scenario prints
-each register it left out as a cover line.
+At the end of a scenario every register above is compared, exactly or
+against its set or range, and each check that used a set or range prints a
+cover line. ``ACT_*``, ``LOSS``, ``NORM``, the training bits of
+``STEP_FLAGS`` and the training half of ``TABLE_STATUS`` are also compared
+at each step's end, when no later training descriptor has been fetched
+before or during the reads.
 
 Tests
 ~~~~~
@@ -574,25 +623,42 @@ Tests
    * - ``rand_programs``, ``_b``, ``_c``
      - small
      - 16 training and 20 inference jobs of 24 drawn ops each, nothing
-       injected, so every register and counter is compared.
-     - op kind, preemption with each unit busy, ring wrap of both rings,
-       inference pinning a step that committed while it waited
+       injected but aimed doorbells, so every register and counter is
+       compared exactly.
+     - op kind, in-place vector op, preemption with each unit busy, ring
+       wrap of both rings, inference pinning a step that committed while it
+       waited
    * - ``rand_faults``, ``_b``
      - small
-     - The same with bus errors, configuration writes, a two-slot
-       inference ring, held shadow responses and a reset in mid-traffic.
+     - The same with bus errors, held failing write responses,
+       configuration writes, a two-slot inference ring, held shadow
+       responses and a reset in mid-traffic.
      - write error at the store or the last op, configuration write
-       taken or not, reset with reads open
+       taken, not taken or either, reset with reads open, registers
+       checked against a set or range
    * - ``rand_scenario``, ``rand_aborts``
      - small
-     - ``rand_faults`` with aborts, also while training is preempted.
+     - ``rand_faults`` with aborts, also while training is preempted, and
+       aimed aborts.
      - abort phase (running with each unit busy, preempted, commit, no
        job)
+   * - ``rand_commit``
+     - small
+     - 24 training and 16 inference jobs, every committing step aimed at,
+       half with an abort and half with an inference doorbell. The test
+       fails unless an abort lands in the commit before the flip (step
+       aborted), one lands at or after the flip and before the status
+       write (step committed), and a doorbell lands in the commit and its
+       job pins the new step.
+     - abort in the commit drain, abort at the commit flip, doorbell in the
+       commit with the new step pinned, doorbell ahead of the commit with
+       the old step pinned
    * - ``rand_scenario_s2``
      - small
      - ``rand_scenario`` at seed 2, the regression of the drain fault
-       described below. A test named ``<test>_s<N>`` runs at seed N
-       whatever seed it is given.
+       described below, without the in-place ops, aims and held write
+       errors added since, so that it keeps that run's programs. A test
+       named ``<test>_s<N>`` runs at seed N whatever seed it is given.
      - abort of a preempted job with inference reads streaming
    * - ``config_at_start_sweep``
      - small
@@ -618,15 +684,17 @@ The random tests print their cover points as ``cover`` lines, and
 ``make soak`` adds them up over all runs. The points are what the testbench
 sees at the ports: the op kinds of the programs it ran, the units whose busy
 counters moved around each inference doorbell, ``STATE`` at each abort, the
-outcome of every job and the registers left out of a comparison. Which op of
+outcome of every job, where each aimed write landed, and the registers
+compared against a set or range. Which op of
 a unit was in flight at a doorbell or abort is not visible, so the cross of
 op kind with preemption point is taken per unit, not per op.
 
 CI runs the small-group tests at seed 1. ``make soak SEEDS=N`` runs
-``rand_programs``, ``rand_aborts``, ``rand_faults`` and ``rand_scenario`` at
-seeds 1 to N on the small build, then every known-failure test whose name
-ends in ``_s<seed>`` at that seed, prints the summed cover points and a line
-per test with its failing seeds, and fails if any run failed.
+``rand_programs``, ``rand_aborts``, ``rand_faults``, ``rand_scenario`` and
+``rand_commit`` at seeds 1 to N on the small build, or on the large one
+with ``BUILD=large``, then every known-failure test whose name ends in
+``_s<seed>`` at that seed, prints the summed cover points and a line per
+test with its failing seeds, and fails if any run failed.
 
 Soak results
 ~~~~~~~~~~~~
@@ -640,8 +708,10 @@ gap between inference lines and see the class pending again at its end. The
 DMA now counts queued lines per class, and the failing seeds pass. Seed 2
 stays in CI as ``rand_scenario_s2``.
 
-One ``make soak SEEDS=10`` run on the small build, after that fix, gave the
-results below. The known-failure group is empty.
+The ``make soak SEEDS=10`` run on the small build at the end of the work
+that added the checks of stopped jobs and the aims at the commit gave the
+results below. The known-failure group is empty. The runs after the drain
+fix and before these changes had also passed 40 of 40.
 
 =================  ====  ======
 test               runs  failed
@@ -650,9 +720,10 @@ test               runs  failed
 ``rand_aborts``    10    0
 ``rand_faults``    10    0
 ``rand_scenario``  10    0
+``rand_commit``    10    0
 =================  ====  ======
 
-The cover points of that run, summed over its 40 runs:
+The cover points of that run, summed over its 50 runs:
 
 .. list-table::
    :header-rows: 1
@@ -661,40 +732,99 @@ The cover points of that run, summed over its 40 runs:
    * - cover point
      - count
    * - ops of every kind (fewest: ``vec_mse``)
-     - 284 or more
+     - 402 or more
+   * - vector ops writing their output over their first input
+     - 1,847
    * - ops free to overlap an earlier op of another unit
-     - 44,467
+     - 58,191
    * - inference doorbell with DMA, GEMM, vector, optimizer busy in training
-     - 188, 60, 86, 16
+     - 202, 52, 89, 7
    * - inference doorbell with no unit busy
-     - 93
+     - 102
    * - doorbell while training preempted
-     - 424
+     - 492
    * - inference ring wrap while training preempted
-     - 364
+     - 427
    * - abort with training running (DMA, GEMM, vector, optimizer busy)
-     - 75 (57, 14, 16, 2)
-   * - abort with training preempted
-     - 95
-   * - abort with no training job
-     - 2
-   * - configuration write near a training start, taken and not taken
-     - 26, 1
-   * - write error reported at the store
-     - 81
+     - 69 (47, 7, 24, 1)
+   * - abort with training preempted, with no training job
+     - 104, 0
+   * - aimed abort in the commit before the flip (step aborted)
+     - 19
+   * - aimed abort at or after the flip, before the status write (step
+       committed)
+     - 49
+   * - aimed doorbell in the commit (new step pinned), ahead of it (old
+       step pinned)
+     - 46, 8
+   * - aims skipped because other work was open, aims that landed outside
+       the commit
+     - 74, 6
+   * - configuration write near a training start, taken, not taken, either
+     - 8, 0, 27
+   * - write error reported at the store, at the ``END`` or ``COMMIT``
+     - 84, 0
+   * - training write error responses held, doorbells behind them
+     - 23, 9
    * - reset with reads open
-     - 12 of 30
+     - 11 of 30
+   * - ``ERR_INFO`` exact, one of several
+     - 28, 0
+   * - ``TABLE_STATUS`` one of several, ``ACT_*`` one of two sets
+     - 92, 4
+   * - ``LOSS``, ``NORM`` and ``STEP_FLAGS`` bounded by a stopped step,
+       statistics bounded by stopped jobs
+     - 39, 80
+   * - step registers compared at a step's end, not compared because the
+       next step was fetched
+     - 58, 216
+   * - stopped steps whose shadows were checked, left to the next step
+     - 224, 0
    * - training committed, discarded, done, aborted, error
-     - 130, 96, 75, 163, 28
+     - 193, 190, 122, 183, 41
+   * - inference done, error
+     - 810, 115
 
-Three points stayed at zero: an abort and an inference doorbell during a
-commit, and an inference job pinning a step that committed while it was
-fetched. ``COMMIT`` issues only after every earlier store has its last write
-response, so its drain and flip last a few cycles, shorter than one
-``STATE`` poll. The directed ``abort_commit_sweep``,
-``protocol_infer_at_commit`` and ``latency_commit`` cover those cycles. A
-write error was never reported at the ``END`` or ``COMMIT`` that follows
-its store.
+The random aborts written when ``STATE`` shows a commit still never saw
+one, because the drain and flip last about ten cycles from the step's last
+write response to its status write. The aimed aborts and doorbells reach
+them instead. ``rand_commit`` checks at its seed in CI that both sides of
+the flip and a doorbell in the commit are hit, and it hit all three at each
+of seeds 1 to 40. An inference job that ends after a step whose commit it
+waited for is run after that step in the model, so a pin taken during a
+commit shows up as the doorbell in the commit rather than as an inference
+job pinning a step that committed while it waited, which stayed at zero.
+``ERR_INFO`` never had two candidates in this run, and no write error was
+reported at the ``END`` or ``COMMIT``. In the 120 runs of seeds 11 to 40
+described below, the first came up twice and the second 8 times.
+
+Two faults of the testbench were found on the way, and both are fixed:
+
+* ``rand_scenario`` at seed 38 of the small build failed an aborted step's
+  memory bounds. The step was fetched close to a configuration write, and
+  the bounds had been computed with one configuration set only. They now
+  take every set the step may have taken.
+* The first run on the large build failed ``rand_programs`` at seed 2 and
+  ``rand_faults`` at seed 1. A GEMM operand of the large build could outgrow
+  the job's 64 KiB input slice and run into the next job's slice, whose
+  images are written while the first job may still read it, so the block
+  and the model read different data. In the second case the spill reached
+  an address at which the next job had a read error injected, and the
+  first job failed on it. The generator now draws no such input.
+
+After the first fix, seeds 11 to 40 of ``rand_programs``, ``rand_aborts``,
+``rand_faults`` and ``rand_scenario`` (120 runs) and seeds 1 to 40 of
+``rand_commit`` passed on the small build. ``rand_scenario_s2`` ran the
+same ops and outcomes after the second fix as before this work.
+
+``make soak BUILD=large SEEDS=3`` ran the same five tests on the large
+build, after the slice fix, at seeds 1 to 3. All 15 runs passed, each of
+148,012 to 413,688 cycles and about two minutes on a loaded machine. They
+hit both sides of the flip (6 aborted, 15 committed), 8 doorbells in the
+commit, one write error reported at the ``COMMIT`` or ``END`` and 21 at the
+store, and 71 aborted and 7 failed steps checked against their bounds. The
+large build's testbench took about 37 minutes to compile here, beside other
+builds.
 
 Measured results
 ----------------

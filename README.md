@@ -103,7 +103,7 @@ Yosys with read_slang, g++ and Python 3 with NumPy.
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make coverage` | line, branch and cover-point coverage of every testbench |
-| `make soak SEEDS=N` | the random top-level tests at seeds 1 to N (outside CI) |
+| `make soak SEEDS=N` | the random top-level tests at seeds 1 to N on the small build, or the large one with `BUILD=large` (outside CI) |
 | `make model` | Murphi models of the commit, abort and preemption protocol (outside CI) |
 | `make perf` | utilization, inference latency, DMA bandwidth, vector and optimizer rates on the large build (outside CI) |
 | `make grad` | one step's gradients on the model against the NumPy float64 layer (outside CI) |
@@ -135,7 +135,8 @@ mutants, formal and coverage.
 | one step's gradients against NumPy float64, every trainable tensor | at most 2^-7 normalized error | 2^-8.97 at worst (model) | `make grad` |
 | one training step of the mini case (T = 32, D = 64) on the RTL | bit for bit with the model | matches | `make test` (`step_mini`) |
 | twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | 20 of 20 steps match, loss down 41.6%, inference first load 96 to 415 cycles after its doorbell, on the RTL before this release's unit changes | `make train20` |
-| random top-level programs of both classes with preemption, aborts, bus errors, configuration writes and reset | every run matches the model | 40 of 40 runs (4 tests, seeds 1 to 10) | `make soak SEEDS=10` |
+| random top-level programs of both classes with preemption, aborts, bus errors, configuration writes and reset, small build | every run matches the model | 50 of 50 runs (5 tests, seeds 1 to 10) | `make soak SEEDS=10` |
+| the same, large build | every run matches the model | 15 of 15 runs (5 tests, seeds 1 to 3) | `make soak BUILD=large SEEDS=3` |
 | RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.9% lines, 99.0% branches, 123 of 123 cover statements hit | `make coverage` |
 | mutants | every one caught, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 18 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
@@ -214,18 +215,21 @@ build's parameters or at the reduced sizes given in
   which cannot stall. `doc/design_review.rst` records the change.
 - The scratchpad response fence (`snr_spad_fence`) has no unit test. The
   top-level tests exercise it.
-- Two points of the specification are open, found by the random test: which
-  op index a late write error reports (the store or the END or COMMIT that
-  follows), and what the outputs of ops stopped part way by an error hold.
-  The test accepts either.
-- The random tests never landed an abort or a doorbell in a commit's drain
-  and flip (the directed `abort_commit_sweep`, `protocol_infer_at_commit`
-  and `latency_commit` cover them). After an abort, error or reset they do
-  not compare LOSS, NORM, STEP_FLAGS, TABLE_STATUS, ERR_INFO, the active
-  configuration and the statistics. They ran on the small build only.
-- The vector note allows in-place ops, while `doc/interface.rst` leaves
-  any overlap of outputs and inputs outside the optimizer undefined. The
-  programs keep them apart, and the point is open.
+- For a job stopped by an abort or an error, `doc/interface.rst` bounds
+  what it leaves (memory bytes, `TABLE_STATUS`, `LOSS`, `NORM`,
+  `STEP_FLAGS`, the tile and byte counters) rather than fixing it, because
+  which work units ran is not visible at the ports. The random tests check
+  those results against the bounds, and `ERR_INFO` and `ACT_*` against a
+  set where two outcomes are allowed.
+- The random aborts and doorbells reach a commit's drain and flip only
+  through the aimed runs, which hold a step's last write response. Two
+  cases stay rare: a write error reported at the `END` or `COMMIT` (none in
+  `make soak SEEDS=10`, 8 in 120 runs of seeds 11 to 40) and `ERR_INFO`
+  with two allowed values (none, and 2 in those 120 runs).
+- The random tests ran on the large build at three seeds only (15 runs,
+  `make soak BUILD=large SEEDS=3`), because its testbench takes over half an
+  hour to compile and each run about two minutes. CI runs them on the small
+  build.
 - The DMA store's line queue covers 32 cycles of scratchpad read latency,
   and bank conflicts can stretch a read to about 41, so a store runs below
   16 bytes a cycle while heavy conflicts last.
