@@ -560,9 +560,9 @@ At each job's end its status word and its output slice are compared with
 the model, and at each training job's end the committed region of every
 versioned entry. The next training job may already be writing the shadows
 by then, so a shadow is compared when a later commit makes it the committed
-region, and at the end. At the end of the scenario every memory page either side wrote is
-compared, then the registers, the non-timing statistics counters and
-``irq``. The bound assertions are on throughout.
+region, and at the end. At the end of the scenario every memory page either
+side wrote is compared, then the registers, the non-timing statistics
+counters and ``irq``. The bound assertions are on throughout.
 
 A job that ends aborted or in error is checked against the bounds that the
 specification gives for a stopped job, and the model then takes the
