@@ -230,8 +230,11 @@ write error response normally fails the store itself, with ``ERR_WR_RESP``
 and the store's op index. The exception is a store that a preemption stops.
 It answers once the W beats of its sent bursts have gone, without waiting
 for their responses, and an error response that comes after that answer
-sets only the class flag. The job then ends in error with ``ERR_WR_RESP``
-at the ``END`` or ``COMMIT`` it reaches. The ``END`` or ``COMMIT`` index is
+sets only the class flag. The job is not stopped by it. It runs every op
+to its end and then ends in error with ``ERR_WR_RESP`` at the ``END`` or
+``COMMIT`` it reaches. Its results are those of the program with the
+failing burst's bytes left as the memory made them, also for any later
+read of those bytes by the job. The ``END`` or ``COMMIT`` index is
 therefore reported only for a training store whose failing burst was open
 (from its address handshake to its response) at some time while training
 was held, that is, while the inference ring was not empty or an inference

@@ -579,6 +579,10 @@ each.
 * A write error is reported at the failing store. The ``END`` or ``COMMIT``
   index is accepted only for a training job in which an inference job was
   open at some time between the failing burst's address and its response.
+  Such a job is not stopped, so it is not checked against bounds. The model
+  runs it with the bytes of the block's failing burst left unwritten (the
+  memory model drops a burst it answers with an error) and the store going
+  on, and the job is compared exactly.
 * Every byte of the output slice, and of the shadows when the next step has
   not yet started, must hold its value from before the job or a value that
   one of the runs writes there. The model then takes those bytes from the

@@ -502,7 +502,14 @@ class Model {
   // the mark is consumed. Bursts never cross 4 KB or 16 beats or a row end.
   Memory mem;
   void inject_error(uint64_t addr, uint64_t len, Dir dir);
-  void clear_injected_errors() { injected_.clear(); }
+  // A write burst answered with an error after its store has answered: the
+  // bytes in [addr, addr + len) are not written, the class write flag is
+  // set, and the store goes on.
+  void drop_writes(uint64_t addr, uint64_t len) { drop_lo_ = addr & kAxiAddrMask, drop_hi_ = drop_lo_ + len; }
+  void clear_injected_errors() {
+    injected_.clear();
+    drop_lo_ = drop_hi_ = 0;
+  }
   // Optional trace of every memory byte a burst writes, as address and value.
   std::vector<std::pair<uint64_t, uint8_t>>* write_trace = nullptr;
   std::vector<TableEvent> table_log;
@@ -568,6 +575,8 @@ class Model {
   bool job_active_any() const { return job[0].active || job[1].active; }
 
   std::vector<Injected> injected_;
+  uint64_t drop_lo_ = 0, drop_hi_ = 0;
+  bool dropped_ = false;  // a burst met the dropped range
   std::deque<Class> doorbell_order_;
 
   uint32_t irq_status_ = 0;

@@ -137,6 +137,8 @@ OpResult Model::exec_dma(const uint8_t* line, Class cls, uint32_t wb, uint32_t w
         step.wr_err[cls] = true;
         return fail(ERR_WR_RESP, r);
       }
+      if (dropped_) step.wr_err[cls] = true;
+      dropped_ = false;
     } else {
       std::fill(buffer.begin(), buffer.end(), 0);
       if (!mem_read_bursts(mem_addr, op.row_bytes, buffer.data())) {

@@ -124,7 +124,13 @@ bool Model::mem_write_bursts(uint64_t addr, uint64_t len, const uint8_t* src) {
     uint64_t stop = std::min({end, beat + 256, (beat | 4095) + 1});
     uint64_t beats_end = (stop + 15) & ~uint64_t(15);
     if (burst_error(beat, beats_end - beat, Dir::kWrite)) return false;
-    mem.write(cur, src + (cur - addr), size_t(stop - cur));
+    if (overlaps(beat, beats_end - beat, drop_lo_, drop_hi_ - drop_lo_)) {
+      dropped_ = true;
+      for (uint64_t a = cur; a < stop; a++)
+        if ((a & kAxiAddrMask) < drop_lo_ || (a & kAxiAddrMask) >= drop_hi_) mem.write8(a, src[a - addr]);
+    } else {
+      mem.write(cur, src + (cur - addr), size_t(stop - cur));
+    }
     if (write_trace)
       for (uint64_t a = cur; a < stop; a++) write_trace->push_back({a & kAxiAddrMask, src[a - addr]});
     cur = stop;
@@ -152,6 +158,8 @@ void Model::reset() {
   ring.fill(Ring{});
   job.fill(Job{});
   injected_.clear();
+  drop_lo_ = drop_hi_ = 0;
+  dropped_ = false;
   doorbell_order_.clear();
   completed.clear();
   table_log.clear();

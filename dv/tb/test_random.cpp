@@ -46,6 +46,7 @@ struct Tracked {
   bool read_error = false, write_error = false;
   uint64_t error_addr = 0;
   unsigned error_hold = 0;  // extra cycles before the failing write response
+  uint64_t drop_lo = 0, drop_hi = 0;  // a failing burst that the job ran past
   bool error_sent = false;  // the failing burst is out and its response is held
   std::vector<snr::Config> configs;  // active sets the block may have taken, training only
   size_t span = 0;  // index of an inference job's doorbell-to-end span
@@ -272,7 +273,8 @@ void Scenario::refresh_errors() {
 void Scenario::run_model_job(snr::Model& model, unsigned cls, const Tracked& job, snr::JobRecord* record) {
   model.clear_injected_errors();
   if (job.read_error) model.inject_error(job.error_addr, 16, snr::Dir::kRead);
-  if (job.write_error) model.inject_error(job.error_addr, 16, snr::Dir::kWrite);
+  if (job.write_error && !job.drop_hi) model.inject_error(job.error_addr, 16, snr::Dir::kWrite);
+  if (job.drop_hi) model.drop_writes(job.drop_lo, job.drop_hi - job.drop_lo);
   model.run_job(static_cast<snr::Class>(cls), record);
   model.clear_injected_errors();
 }
@@ -465,15 +467,24 @@ Bounds Scenario::bounds(const snr::Model& start, unsigned cls, const Tracked& jo
 // value that the job writes there in a run without the abort or the error.
 bool Scenario::check_written(const snr::Model& before, const Bounds& b, uint64_t lo, uint64_t hi, const std::string& what) {
   uint64_t bad = 0, first = 0;
+  std::string detail;
   for (uint64_t addr = lo; addr < hi; ++addr) {
     const uint8_t got = h_.env.mem.byte(addr);
     if (got == before.mem.read8(addr)) continue;
     const auto it = b.writes.find(addr);
     if (it != b.writes.end() && std::find(it->second.begin(), it->second.end(), got) != it->second.end()) continue;
     if (bad++ == 0) first = addr;
+    if (bad <= 8) {
+      char text[96];
+      std::snprintf(text, sizeof text, "\n    %s: block %02x, before %02x, written", hex32(addr).c_str(), got,
+                    before.mem.read8(addr));
+      detail += text;
+      if (it != b.writes.end())
+        for (uint8_t value : it->second) std::snprintf(text, sizeof text, " %02x", value), detail += text;
+    }
   }
   h_.expect(bad == 0, what + ": " + std::to_string(bad) + " bytes hold neither their old value nor one the job writes, first at " +
-                          hex32(first));
+                          hex32(first) + detail);
   sync_from_block(lo, hi);
   return bad == 0;
 }
@@ -622,9 +633,41 @@ void Scenario::ended(unsigned cls, Tracked& job) {
   // training
   if (job.aim_armed) h_.env.mem.release_b();
   if (job.aim != kAimNone) classify_aim(job, outcome);
+  // A write error at the END or COMMIT: the job ran every op to its end, and
+  // only the failing burst's bytes are missing, for stores and read-backs
+  // alike, so the model runs it the same way and is compared exactly.
+  const unsigned code = (block & SNR_STATUS_CODE_MASK) >> SNR_STATUS_CODE_SHIFT;
+  const unsigned op = (block & SNR_STATUS_OP_MASK) >> SNR_STATUS_OP_SHIFT;
+  bool late = false;
+  if (job.write_error && outcome == SNR_OUTCOME_ERROR && code == SNR_ERR_WR_RESP && op == job.job.last_op &&
+      !job.model_done) {
+    h_.expect(write_error_late_ok(job), what + ": write error reported at op " + std::to_string(op) +
+                                            ", and its store was not stopped by a preemption");
+    for (const auto& error : h_.env.mem.error_log()) {
+      const uint64_t end = (error.addr & ~uint64_t{15}) + 16 * error.beats;
+      if (error.write && error.issue_cycle >= job.doorbell_cycle && error.addr < job.error_addr + 16 && job.error_addr < end) {
+        job.drop_lo = error.addr;
+        job.drop_hi = end;
+      }
+    }
+    late = job.drop_hi != 0;
+    hit("write error at the last op");
+  }
   if (job.model_done) {
     h_.expect_eq(block, job.model_status, what + ": status word against the model run ahead of an inference job");
     step_exact_ = true;
+  } else if (late) {
+    choose_config(job);
+    run_model_job(h_.model, SNR_CLASS_TRAIN, job, &record);
+    const auto events = take_tables(cls);
+    h_.expect_eq(block, record.status, what + ": status word of a job run past its failing write");
+    apply_tables(cls, events, events.size(), events.size());
+    step_exact_ = true;
+    h_.compare_region({job.job.out_lo, job.job.out_hi, what + " output"});
+    uint64_t first = job.doorbell_cycle;
+    for (const auto& error : h_.env.mem.error_log())
+      if (error.write && error.addr == job.drop_lo && error.issue_cycle >= job.doorbell_cycle) first = error.response_cycle;
+    error_windows_.push_back({code | cls << 8 | (block & SNR_STATUS_OP_MASK), first, h_.env.cycle()});
   } else {
     if (outcome == SNR_OUTCOME_ABORTED)
       h_.expect(aborted_any_ && abort_cycle_ >= job.doorbell_cycle, what + " ended aborted with no abort written while it ran");
