@@ -802,7 +802,8 @@ job pinning a step that committed while it waited, which stayed at zero.
 reported at the ``END`` or ``COMMIT``. In the 120 runs of seeds 11 to 40
 described below, the first came up twice and the second 8 times.
 
-Two faults of the testbench were found on the way, and both are fixed:
+Three faults of the testbench and one gap of the specification were found
+on the way, and all are fixed:
 
 * ``rand_scenario`` at seed 38 of the small build failed an aborted step's
   memory bounds. The step was fetched close to a configuration write, and
@@ -815,6 +816,14 @@ Two faults of the testbench were found on the way, and both are fixed:
   and the model read different data. In the second case the spill reached
   an address at which the next job had a read error injected, and the
   first job failed on it. The generator now draws no such input.
+* ``rand_aborts`` at seed 46 of the small build, in a run over seeds 41 to
+  80, failed the memory bounds of a step whose write error was reported at
+  its ``END``. Its store had been stopped by a preemption, so the step ran
+  on, read back the bytes that the failing burst had not written and
+  computed from them. The specification now says that such a job is not
+  stopped and that its results are those of the program with those bytes
+  as the memory left them, and the model runs it so and is compared
+  exactly. The other 199 runs of that range had passed.
 
 After the first fix, seeds 11 to 40 of ``rand_programs``, ``rand_aborts``,
 ``rand_faults`` and ``rand_scenario`` (120 runs) and seeds 1 to 40 of
