@@ -701,9 +701,10 @@ What a stopped job leaves
 Once a job has taken an abort or an error, none of its ops issues. Every
 other op of the job that is running is stopped at its next work-unit
 boundary as under preemption and is never resumed, and a failing DMA op
-sends no further burst. A table load is one work unit and is not stopped. Ops of other units issued ahead of the
-failing op, and ops behind it that issued before the error was taken, may
-therefore have run in full, in part or not at all. A run of the program
+sends no further burst. A table load is one work unit and is not stopped.
+Ops of other units issued ahead of the failing op, and ops behind it that
+issued before the error was taken, may therefore have run in full, in part
+or not at all. A run of the program
 from the job's start without the abort or the error is called the full run
 below. When the job ends:
 
