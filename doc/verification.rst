@@ -831,7 +831,8 @@ After the first fix, seeds 11 to 40 of ``rand_programs``, ``rand_aborts``,
 same ops and outcomes after the second fix as before this work.
 
 ``make soak BUILD=large SEEDS=3`` ran the same five tests on the large
-build, after the slice fix, at seeds 1 to 3. All 15 runs passed, each of
+build, after the slice fix and before the change for jobs that run past a
+late write error, at seeds 1 to 3. All 15 runs passed, each of
 148,012 to 413,688 cycles and about two minutes on a loaded machine. They
 hit both sides of the flip (6 aborted, 15 committed), 8 doorbells in the
 commit, one write error reported at the ``COMMIT`` or ``END`` and 21 at the
