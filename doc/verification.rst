@@ -823,7 +823,9 @@ on the way, and all are fixed:
   computed from them. The specification now says that such a job is not
   stopped and that its results are those of the program with those bytes
   as the memory left them, and the model runs it so and is compared
-  exactly. The other 199 runs of that range had passed.
+  exactly. The other 199 runs of that range had passed. After the change,
+  seeds 41 to 80 of ``rand_programs`` and 41 to 64 of ``rand_aborts`` were
+  run again and passed, and the rest of that range was not run again.
 
 After the first fix, seeds 11 to 40 of ``rand_programs``, ``rand_aborts``,
 ``rand_faults`` and ``rand_scenario`` (120 runs) and seeds 1 to 40 of
