@@ -832,15 +832,15 @@ After the first fix, seeds 11 to 40 of ``rand_programs``, ``rand_aborts``,
 ``rand_commit`` passed on the small build. ``rand_scenario_s2`` ran the
 same ops and outcomes after the second fix as before this work.
 
-``make soak BUILD=large SEEDS=3`` ran the same five tests on the large
-build, after the slice fix and before the change for jobs that run past a
-late write error, at seeds 1 to 3. All 15 runs passed, each of
-148,012 to 413,688 cycles and about two minutes on a loaded machine. They
-hit both sides of the flip (6 aborted, 15 committed), 8 doorbells in the
-commit, one write error reported at the ``COMMIT`` or ``END`` and 21 at the
-store, and 71 aborted and 7 failed steps checked against their bounds. The
-large build's testbench took about 37 minutes to compile here, beside other
-builds.
+``make soak BUILD=large SEEDS=6`` ran the same five tests on the large
+build with the final testbench at seeds 1 to 6. All 30 runs passed, each of
+148,012 to 413,688 cycles and two to four minutes on a loaded machine. They
+hit both sides of the flip (12 aborted, 29 committed), 14 doorbells in the
+commit, 1,107 in-place vector ops, one write error reported at the
+``END`` or ``COMMIT`` and 38 at the store, and 146 aborted and 12 failed
+steps checked against their bounds. The large build's testbench took about
+37 minutes to compile here, beside other builds, and relinks in about a
+minute after a testbench change.
 
 Measured results
 ----------------

@@ -136,7 +136,7 @@ mutants, formal and coverage.
 | one training step of the mini case (T = 32, D = 64) on the RTL | bit for bit with the model | matches | `make test` (`step_mini`) |
 | twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | 20 of 20 steps match, loss down 41.6%, inference first load 96 to 415 cycles after its doorbell, on the RTL before this release's unit changes | `make train20` |
 | random top-level programs of both classes with preemption, aborts, bus errors, configuration writes and reset, small build | every run matches the model | 50 of 50 runs (5 tests, seeds 1 to 10) | `make soak SEEDS=10` |
-| the same, large build | every run matches the model | 15 of 15 runs (5 tests, seeds 1 to 3), testbench before the late write error change | `make soak BUILD=large SEEDS=3` |
+| the same, large build | every run matches the model | 30 of 30 runs (5 tests, seeds 1 to 6) | `make soak BUILD=large SEEDS=6` |
 | RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.9% lines, 99.0% branches, 123 of 123 cover statements hit | `make coverage` |
 | mutants | every one caught, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 18 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
@@ -226,10 +226,10 @@ build's parameters or at the reduced sizes given in
   cases stay rare: a write error reported at the `END` or `COMMIT` (none in
   `make soak SEEDS=10`, 8 in 120 runs of seeds 11 to 40) and `ERR_INFO`
   with two allowed values (none, and 2 in those 120 runs).
-- The random tests ran on the large build at three seeds only (15 runs,
-  `make soak BUILD=large SEEDS=3`), because its testbench takes over half an
-  hour to compile and each run about two minutes. CI runs them on the small
-  build.
+- The random tests ran on the large build at six seeds only (30 runs,
+  `make soak BUILD=large SEEDS=6`), because its testbench takes over half an
+  hour to compile and each run two to four minutes. CI runs them on the
+  small build.
 - The DMA store's line queue covers 32 cycles of scratchpad read latency,
   and bank conflicts can stretch a read to about 41, so a store runs below
   16 bytes a cycle while heavy conflicts last.
