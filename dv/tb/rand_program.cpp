@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstring>
+#include <stdexcept>
 
 namespace tb {
 
@@ -74,7 +75,10 @@ RandTableSet rand_table_images(Harness& h) {
 
 // RANDOM HELPERS
 
-RandProgramGen::RandProgramGen(std::mt19937_64& rng, const BuildParams& build) : rng_(rng), build_(build) {}
+RandProgramGen::RandProgramGen(std::mt19937_64& rng, const BuildParams& build) : rng_(rng), build_(build) {
+  std::mt19937_64 copy = rng;
+  aux_.seed(copy() ^ 0x1AB1ACE);
+}
 
 unsigned RandProgramGen::pick(unsigned lo, unsigned hi) { return lo + static_cast<unsigned>(rng_() % (hi - lo + 1)); }
 
@@ -198,7 +202,10 @@ unsigned RandProgramGen::emit_dma(const DmaArgs& args, unsigned kind, Footprint 
   return index;
 }
 
+// An input larger than the slice would run into the next job's slice, whose
+// images are written while this job may still be reading.
 uint64_t RandProgramGen::input_bytes(const std::vector<uint8_t>& bytes, uint64_t align) {
+  if (bytes.size() > kRandSliceBytes) throw std::runtime_error("random input larger than a job's slice");
   uint64_t at = round16(in_next_) + 16 * pick(0, 3);
   // Now and then a footprint crosses a 4 KB boundary on purpose.
   if (chance(20)) at = ((at + 4095) & ~uint64_t{4095}) - 16 * pick(1, 8);
@@ -217,6 +224,7 @@ int RandProgramGen::load_new(unsigned rows, unsigned cols, unsigned fmt, const s
   const unsigned lines = row_lines(cols, fmt);
   const unsigned pitch = lines + (chance(15) ? pick(1, 2) : 0);
   const uint32_t mem_pitch = static_cast<uint32_t>(round16(row_bytes) + 16 * (chance(30) ? pick(1, 3) : 0));
+  if (uint64_t{rows - 1} * mem_pitch + row_bytes > kRandSliceBytes) return -1;
   const uint32_t total = (rows - 1) * pitch + lines;
   const uint32_t line = alloc(total, avoid);
   if (line == UINT32_MAX) return -1;
@@ -331,6 +339,7 @@ void RandProgramGen::store(unsigned index, bool whole) {
   fp.mem_writes.push_back({job_.out_lo + at, job_.out_lo + at + bytes});
   const unsigned op = emit_dma(args, kKindStore, fp);
   job_.output_stores.push_back({op, job_.out_lo + at});
+  last_store_ = {op, job_.out_lo + at + bytes};
   if (whole) pool_[index].stored = true;
   stored_shapes_.push_back({at, mem_pitch, row_bytes, static_cast<uint16_t>(rows), t.ref.fmt, row_bytes / size});
 }
@@ -515,8 +524,18 @@ void RandProgramGen::vec() {
     outs.push_back({slot, cols});
     return true;
   };
-  const unsigned out_fmt = pick(0, 2);
-  ok = output(3, v.cols, out_fmt, frac_for(out_fmt));
+  // An in-place output takes the ref of row input r0, whose rows share no line.
+  const snr_ref_t first = v.r[0];
+  const bool in_place = config_.in_place_pct && aux_() % 100 < config_.in_place_pct &&
+                        first.pitch >= row_lines(v.cols, first.fmt);
+  const unsigned out_fmt = in_place ? first.fmt : pick(0, 2);
+  if (in_place) {
+    v.r[3] = ref(first.line, first.pitch, first.fmt, frac_for(first.fmt));
+    outs.push_back({3, v.cols});
+    ++job_.in_place_ops;
+  } else {
+    ok = output(3, v.cols, out_fmt, frac_for(out_fmt));
+  }
   if (fn == SNR_VEC_LN_FWD) ok = ok && output(4, v.cols, SNR_FMT_INT32, 16) && output(5, 1, SNR_FMT_INT32, 16);
   if (fn == SNR_VEC_GELU) ok = ok && output(4, v.cols, SNR_FMT_INT32, 16);
   if (!ok) return;
@@ -672,6 +691,7 @@ void RandProgramGen::loop() {
   if (out_at + count * out_stride > kRandSliceBytes) return;
   out_next_ = out_at + count * out_stride;
 
+  if (count * in_stride > kRandSliceBytes) return;
   std::vector<uint8_t> bytes(count * in_stride);
   for (auto& b : bytes) b = static_cast<uint8_t>(rng_());
   for (size_t at = 0; at + size <= bytes.size(); at += size) put_elem(bytes, at, fmt, value(fmt, chance(10) ? 1 : 0));
@@ -814,6 +834,7 @@ RandJob RandProgramGen::generate(const RandJobConfig& config) {
   in_next_ = 0;
   out_next_ = 0;
   looped_ = false;
+  last_store_ = {UINT32_MAX, 0};
   const unsigned slice = config.index % kRandSlices;
   const uint64_t half = config.cls == SNR_CLASS_TRAIN ? 0 : kRandScratchSize / 2;
   job_.cls = config.cls;
@@ -848,8 +869,20 @@ RandJob RandProgramGen::generate(const RandJobConfig& config) {
   emit_dma(images, kKindLoadAbs, fp);
   for (unsigned id = 0; id < SNR_NUM_TABLES; ++id) table_load(id);
 
-  // BODY
+  // PROBES OF THE PIN AND THE FLIP
   const bool train = config.cls == SNR_CLASS_TRAIN;
+  if (config.pin_probe && !train) {
+    for (unsigned entry = kRandEntryMaster; entry <= kRandEntryWork; ++entry) {
+      const int index = load_versioned(0, entry);
+      if (index >= 0) store(static_cast<unsigned>(index), true);
+    }
+  }
+  if (config.dirty && train) {
+    const int index = load_new(dim(8), dim(40), pick(0, 2), {});
+    if (index >= 0) store_versioned(static_cast<unsigned>(index), pick(kRandEntryMaster, kRandEntryWork));
+  }
+
+  // BODY
   const unsigned budget = kRandProgLines - 12;
   for (unsigned n = 0; n < config.body_ops && job_.program.size() + 6 < budget; ++n) {
     compact();
@@ -884,7 +917,20 @@ RandJob RandProgramGen::generate(const RandJobConfig& config) {
   for (unsigned k = 0; k < pool_.size() && job_.program.size() + 1 < kRandProgLines; ++k) {
     if (pool_[k].live && pool_[k].produced && !pool_[k].stored) store(k, true);
   }
+  // A step to be aimed at ends with a store, whose last response is held.
+  if (config.dirty && last_store_.first + 1 != job_.program.size() && job_.program.size() + 2 < kRandProgLines) {
+    int index = -1;
+    for (unsigned k = 0; k < pool_.size(); ++k)
+      if (pool_[k].live) index = static_cast<int>(k);
+    if (index < 0) index = load_new(dim(8), dim(40), pick(0, 2), {});
+    if (index >= 0) store(static_cast<unsigned>(index), true);
+  }
   finish_masks();
+  if (last_store_.first + 1 == job_.program.size()) {
+    job_.tail_store_op = last_store_.first;
+    job_.tail_hi = last_store_.second;
+    job_.tail_lo = (last_store_.second - 1) & ~uint64_t{15};
+  }
   job_.last_op = train && config.commit ? job_.program.commit() : job_.program.end();
   job_.kinds.push_back(train && config.commit ? kKindCommit : kKindEnd);
   return job_;
