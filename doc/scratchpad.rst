@@ -223,8 +223,28 @@ fixed seed. Its phases are:
 
 Each phase drains its traffic, and a port or slice head waiting more than
 64 cycles fails the run. Both builds pass with seed 1
-(``make -C dv/unit/spad run``). The fence is exercised only by the
-top-level tests.
+(``make -C dv/unit/spad run``).
+
+The fence has a testbench of its own in ``dv/unit/fence``, an SV bench
+around ``snr_spad_fence`` with its bound checker. Every write slice runs
+through busy and empty stretches of random length, and the DMA, GEMM,
+vector and optimizer units and the DMA control port answer at random, each
+only while nothing of its own is held. A model in the bench keeps the
+answers of each source in order and expects an answer to leave in the first
+cycle after the one it was sent in where its own slice is empty. In every
+cycle it checks that no answer leaves while its slice holds a write, that
+valid and payload match the model, and after a drain with every slice empty
+that each answer sent was passed on exactly once or dropped by a reset.
+Resets fall at random cycles in mid-traffic and drop what is held, and the
+rates of answers and busy slices change every 5,000 cycles. A run is
+200,000 cycles, and ``make -C dv/unit/fence run`` runs seeds 1 to 3.
+
+We ran the bench against scratch copies of the fence with one fault each,
+and it failed on every one: a release that ignores the slice, the GEMM
+answer waiting on the vector slice, the control answer waiting on the array
+slice, an answer passed on in the cycle it arrives, a payload register that
+loads in every cycle, a unit's or the control port's held flag that is
+never cleared, and an inverted control payload.
 
 Area
 ----

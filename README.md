@@ -212,8 +212,6 @@ build's parameters or at the reduced sizes given in
 - The GEMM output skid holds 128 lines (large) and 32 (small) rather than
   the plan's 2 x ARRAY, because the credits must cover the array pipeline,
   which cannot stall. `doc/design_review.rst` records the change.
-- The scratchpad response fence (`snr_spad_fence`) has no unit test. The
-  top-level tests exercise it.
 - Two points of the specification are open, found by the random test: which
   op index a late write error reports (the store or the END or COMMIT that
   follows), and what the outputs of ops stopped part way by an error hold.
