@@ -78,6 +78,9 @@ wall-clock limit is never counted as a kill.
 Equivalent rows
 ---------------
 
+Rows 7 and 27
+~~~~~~~~~~~~~
+
 Rows 7 and 27 survived the vector unit testbench. Both are in
 ``snr_vec_mul``, and neither changes the product at any width the design
 instantiates. ``snr_vec_mul`` is instantiated at two width pairs, and
@@ -112,18 +115,33 @@ We checked the setup against two edits that do change the product (one
 adder input doubled, and the top slice of ``b`` shortened at ``B_W`` of 33),
 and eqy refuses both.
 
-Waived row
-----------
+Row 32
+~~~~~~
 
-Row 32 survives the command processor's testbench and is waived. It holds
-``req_sent_q`` low in ``snr_cp_job``. That flag repeats what the
-control-port arbiter in ``snr_cp_ctl`` already knows: the arbiter takes no
-new request while one is registered (``valid_q``) or out at the DMA
-(``busy_q``), and every job state that asks for the port moves on in the
-cycle of the response. A second request therefore never leaves the job,
-and no output changes. The argument is by reading both modules, and the
-sequential equivalence was not proved with eqy. It is the only waived row,
-and ``scripts/mutants.py`` refuses a table with more than two.
+Row 32 survived the command processor testbench. It holds ``req_sent_q``
+low in ``snr_cp_job``, so a job keeps its control request raised after the
+grant until the response comes back. Alone, ``snr_cp_job`` is not
+equivalent with that change, because its ``job_ctl_valid`` output differs
+after a grant.
+With the control-port arbiter ``snr_cp_ctl`` behind it, no output of the
+pair changes: the arbiter takes no request while one is registered
+(``valid_q``) or out at the DMA (``busy_q``), and every job state that
+raises a request (``JOB_FETCH``, ``JOB_PRELOAD``, ``JOB_STATUS``) leaves
+only on the response, which also clears ``busy_q``.
+
+``dv/mutants/eqy/snr_cp_job.eqy`` proves this sequentially. The wrapper
+``snr_cp_job_port`` holds both job classes and the arbiter, wired as in
+``snr_cp``, with every other input free, including DMA responses in any
+cycle. All its outputs leave through one register, and only that register
+is matched between gold and gate, so eqy does not cut the design at the job
+state or the grants and both trees stay in one partition. The units are
+held in reset for the first two cycles by a wrapper register with an
+initial value, which is the only initial value in the proof. The ``sby``
+strategy runs ``abc pdr``, which proves the partition without a depth bound.
+The proof took 5.5 minutes in ``make mutants MUTANT_IDS=32
+MUTANT_UNITS=cp`` on the shared machine. We checked the setup against a
+copy in which ``req_sent_q`` is never cleared, so a job stops asking after
+its first request, and eqy reports the partition not equivalent.
 
 Results
 -------
@@ -133,9 +151,10 @@ The rows of all units except the command processor ran in one
 8-core machine shared with other builds. The command processor rows and row
 34 ran later with ``MUTANT_IDS``. After the units were reworked for
 throughput and area, rows 1, 6, 10, 13, 15, 25, 35 and 36 ran again with
-``MUTANT_IDS`` and all were killed. Of the 30 rows, 27 are killed, 2 are
-proved equivalent and 1 is waived. The vector unit rows take longest,
-because its testbench builds and runs both builds.
+``MUTANT_IDS`` and all were killed. Row 32, waived before on a written
+argument, was proved equivalent later with ``MUTANT_IDS=32``. Of the 30
+rows, 27 are killed, 3 are proved equivalent and none is waived. The vector
+unit rows take longest, because its testbench builds and runs both builds.
 
 
 .. list-table::
@@ -330,7 +349,7 @@ because its testbench builds and runs both builds.
      - ``rtl/cp/snr_cp_job.sv:305``
      - ``req_sent_q <= 1'b1;``
      - ``req_sent_q <= 1'b0;``
-     - waived
+     - equivalent (eqy)
    * - 33
      - vec
      - data
@@ -361,7 +380,7 @@ because its testbench builds and runs both builds.
      - killed
 
 Every row names its test in the table: the unit testbench folder, or the
-eqy configuration for rows 7 and 27. A single row reruns with
+eqy configuration for rows 7, 27 and 32. A single row reruns with
 ``make mutants MUTANT_IDS=<id>``, and a command processor row also needs
 ``MUTANT_UNITS=cp``.
 

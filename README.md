@@ -227,8 +227,6 @@ build's parameters or at the reduced sizes given in
 - The DMA store's line queue covers 32 cycles of scratchpad read latency,
   and bank conflicts can stretch a read to about 41, so a store runs below
   16 bytes a cycle while heavy conflicts last.
-- Mutant 32 (command processor) is waived on an argument, not proved
-  equivalent (see `doc/mutants.rst`).
 - Statistics and register polish beyond the counters listed in
   `doc/interface.rst` are not built.
 
