@@ -14,9 +14,9 @@ module snr_spad_fence_tb;
   // DUT CONNECTIONS
   logic         [SPAD_PORTS-1:0] idle;
   logic         [ NUM_UNITS-1:0] unit_rsp_valid;
-  unit_rsp_t                     unit_rsp          [NUM_UNITS];
+  unit_rsp_t                     unit_rsp         [NUM_UNITS];
   logic         [ NUM_UNITS-1:0] cp_rsp_valid;
-  unit_rsp_t                     cp_rsp            [NUM_UNITS];
+  unit_rsp_t                     cp_rsp           [NUM_UNITS];
   logic                          ctl_rsp_valid;
   dma_ctl_rsp_t                  ctl_rsp;
   logic                          cp_ctl_rsp_valid;
@@ -56,13 +56,13 @@ module snr_spad_fence_tb;
     endcase
   endfunction
 
-  answer_t     held         [SOURCES][$];
-  longint      sent         [SOURCES];
-  longint      passed_on    [SOURCES];
-  longint      dropped      [SOURCES];
-  longint      waits        [SOURCES];
-  longint      errors = 0;
-  longint      cycle = 0;
+  answer_t held       [SOURCES] [$];
+  longint  sent       [SOURCES];
+  longint  passed_on  [SOURCES];
+  longint  dropped    [SOURCES];
+  longint  waits      [SOURCES];
+  longint  errors = 0;
+  longint  cycle = 0;
 
   function automatic void fail(input string what);
     errors++;
@@ -74,7 +74,7 @@ module snr_spad_fence_tb;
   // STIMULUS
   // Every slice runs through busy and empty stretches of random length.
   // The phase sets how often a slice is busy and how often units answer.
-  int unsigned busy_left    [SPAD_PORTS];
+  int unsigned busy_left      [SPAD_PORTS];
   int unsigned busy_percent;
   int unsigned answer_percent;
 
@@ -161,8 +161,7 @@ module snr_spad_fence_tb;
     end
     for (int s = 0; s < SOURCES; s++) begin
       if ((s == CTL) ? ctl_rsp_valid : unit_rsp_valid[s]) begin
-        held[s].push_back((s == CTL) ? answer_t'(ctl_rsp) :
-                          answer_t'(unit_rsp[s]));
+        held[s].push_back((s == CTL) ? answer_t'(ctl_rsp) : answer_t'(unit_rsp[s]));
         sent[s]++;
       end
     end
@@ -244,12 +243,13 @@ module snr_spad_fence_tb;
         fail($sformatf("source %0d still holds %0d answers after the drain", s, held[s].size()));
       end
       if (sent[s] != passed_on[s] + dropped[s]) begin
-        fail($sformatf("source %0d sent %0d, passed on %0d, dropped %0d", s, sent[s],
-                       passed_on[s], dropped[s]));
+        fail($sformatf(
+             "source %0d sent %0d, passed on %0d, dropped %0d", s, sent[s], passed_on[s], dropped[s]
+             ));
       end
       if ((passed_on[s] == 0) || (waits[s] == 0)) begin
-        fail($sformatf("source %0d passed on %0d answers and waited %0d cycles", s,
-                       passed_on[s], waits[s]));
+        fail($sformatf(
+             "source %0d passed on %0d answers and waited %0d cycles", s, passed_on[s], waits[s]));
       end
       $display("source %0d: %0d answers sent, %0d passed on, %0d dropped by reset, %0d cycles held",
                s, sent[s], passed_on[s], dropped[s], waits[s]);
