@@ -3,8 +3,11 @@ module snr_cp_job_port
   import snr_pkg::*;
   import snr_cp_pkg::*;
 #(
-    localparam int unsigned OBSERVED_W = 2 * (22 + 32 + $bits(job_state_e) + IRQ_W +
-        $bits(err_e) + OP_INDEX_W) + 1 + $bits(dma_ctl_req_t)
+    localparam int unsigned STATE_W    = $bits(job_state_e),
+    localparam int unsigned ERR_W      = $bits(err_e),
+    localparam int unsigned REQ_W      = $bits(dma_ctl_req_t),
+    localparam int unsigned JOB_W      = 22 + 32 + STATE_W + IRQ_W + ERR_W + OP_INDEX_W,
+    localparam int unsigned OBSERVED_W = 2 * JOB_W + 1 + REQ_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -170,8 +173,15 @@ module snr_cp_job_port
   always_comb begin
     observed_d = {cp_dma_ctl_valid, cp_dma_ctl};
     for (int c = 0; c < 2; c++) begin
-      observed_d = {observed_d, job_flags[c], job_prog_line[c], job_state[c], job_irq_set[c],
-                    job_err_code[c], job_err_index[c]};
+      observed_d = {
+        observed_d,
+        job_flags[c],
+        job_prog_line[c],
+        job_state[c],
+        job_irq_set[c],
+        job_err_code[c],
+        job_err_index[c]
+      };
     end
   end
 
