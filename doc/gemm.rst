@@ -436,15 +436,39 @@ checker                 checks
                         the FIFO always has room, reservations in range
 ``snr_corner_turn_chk`` the last row closes a block, output held until taken
 ``snr_gemm_slot_chk``   credits in range, rows taken only when present, one
-                        capture row per slot, swaps only on activation slots
+                        capture row per slot, swaps only on activation slots,
+                        the slot register's vectors change only with their tags
+``snr_array_chk``       the MAC, weight, swap and capture tags at every PE input
+                        and the bottom partial-sum enable against the slot
+                        register of ``k + n`` cycles before (the MAC tag only for
+                        a row inside M and a column inside N), the last skew
+                        stage of every row and column and every column of the
+                        de-skewed row hold between their rows
+``snr_pe_chk``          activation, product, partial sum, pass, shadow and
+                        active weight hold in every cycle their tag does not
+                        load them
 ``snr_gemm_acc_chk``    no 48-bit accumulator add wraps, first K-step starts
                         from zero, a partial sum is added only for a row of a
-                        column inside N
+                        column inside N, the ring holds unless such a row
+                        arrives
+``snr_requant_chk``     each stage holds unless a value of a column inside N
+                        passes it
 ``snr_gemm_out_chk``    every row finds its descriptor, every push finds room,
                         tile pulses only on granted lines
 ``snr_ram_1r1w_chk``    known enables, addresses in range, no read of the word
                         written in the same cycle
 ======================  =========================================================
+
+The enable checkers derive each register's load cycle from the tags at the
+slot register and the dataflow above, not from the register's own enable,
+so an enable stuck high, or one set for a column past N, fails the
+assertion in the first cycle its register moves when it should not. Within
+a PE the product and sum enables are taken from the PE's MAC input one and
+two cycles on, not from its tag flops. The intermediate stages of the skew
+and de-skew lines sit in generate blocks that a bound checker cannot list,
+so they are checked only through the last stage of their line. The column
+count comes from the slot register (the descriptor's lane count), so a
+wrong count is left to the unit testbench, which counts toggles against N.
 
 The FIFOs also carry the common ``snr_fifo_chk``.
 
@@ -472,7 +496,18 @@ fixed seed per run and a per-op cycle watchdog:
 * every field error, both errors at once, windows one line short at either
   end and exact windows, and a start past the last tile;
 * resets in mid-op, with a new op offered in the first cycle after reset;
-* random ops on ``snr_spad``.
+* random ops on ``snr_spad``;
+* datapath toggles: the wrapper counts the cycles in which each datapath
+  register of the array changes value. Over 300 idle cycles after reset
+  and 100 after each op the count must be zero. Six edge-tile ops with N
+  below ``ARRAY`` (N of ``ARRAY - 3``, ``ARRAY - 1``, 2 and 1, M and K
+  inside and past ``ARRAY``, all three modes) must leave the activation,
+  product and partial sum of every PE past N, its column's accumulator
+  ring head and its requantizer output unchanged. A column inside N may
+  change each of its PE registers at most once per row inside M, its ring
+  head once per activation slot and its requantizer once per written row.
+  The weights are left out of the column count, because the specification
+  loads the zero weights of columns past N.
 
 ``make -C dv/unit/gemm run`` runs the small build on seeds 1 to 3 (``BUILD=large``
 for the large one, ``SEEDS`` and ``COUNT`` to change the run), and
@@ -484,9 +519,36 @@ testbench built with ``SNR_ASAP7`` defined and the macro models of
 ``dv/gate`` passed seeds 1 and 2 (169 ops each) with the same cycle counts.
 No make target repeats that run.
 
-The flop enables are checked only through the results: every test above
-runs with them, but no test counts toggles, so an enable that is stuck on
-would pass.
+We ran the unit testbench (small build, seed 1) on scratch copies of the
+array with one enable forced high or widened each. The checkers failed
+every run but one:
+
+==============================================  ==============================
+copy                                            first failing check
+==============================================  ==============================
+PE activation loads in every cycle              ``snr_pe_chk`` ``a_act_hold``
+PE partial sum loads in every cycle             ``snr_pe_chk`` ``a_sum_hold``
+PE pass register loads in every cycle           ``snr_pe_chk`` ``a_pass_hold``
+MAC tag set for columns past N                  ``snr_array_chk`` ``a_mac_tags``
+accumulator ring turns for columns past N       ``snr_gemm_acc_chk`` ``a_ring_hold``
+requantizer first stage loads for columns       ``snr_requant_chk`` ``a_part_hold``
+past N
+first activation skew stage loads in every      ``snr_array_chk`` ``a_row_hold``
+cycle
+first de-skew stage loads in every cycle        none, the run passes
+==============================================  ==============================
+
+The first de-skew stage takes the requantizer output, which changes only in
+the cycle before that stage would load, so forcing its enable high moves no
+data and changes no register value. Neither the checkers nor the toggle
+count can see it. The same holds for any later stage of a delay line whose
+previous stage is enabled correctly.
+
+The copy with the MAC tag set past N was caught before these checkers as
+well, by ``a_live_in_row`` of ``snr_gemm_acc_chk``. With the new checkers
+left out, the toggle count alone fails the copy whose PE activation loads
+in every cycle (a column past N changed 175 times in an A x B^T op of
+M = 17, N = 5, K = 9), while every op of that run still matches the model.
 
 Measured results
 ----------------

@@ -408,6 +408,17 @@ Test plan
        Memory and registers must match the model.
      - bank conflicts of the port pairs that whole programs seldom reach
 
+Every top-level build also carries the array's enable checkers
+(``snr_array_chk``, ``snr_pe_chk``, ``snr_requant_chk``, and the ring and
+slot-register assertions of ``snr_gemm_acc_chk`` and ``snr_gemm_slot_chk``),
+which the GEMM unit note describes. In every cycle they assert that a
+datapath register of the array holds unless the dataflow loads it there,
+so every test that runs a GEMM checks the flop enables, and an enable that
+is stuck on fails the test even where the results stay right. We built the
+small bench from scratch copies with the MAC tag set for columns past N and
+with the PE activation loading in every cycle, and ``gemm_modes`` failed on
+both (``a_mac_tags`` and ``a_act_hold``).
+
 The testbench pieces have a check of their own (``selftest``) that needs no
 RTL: random legal traffic against the memory model, each protocol rule
 broken on purpose, error ranges, writes landing at B, reset dropping

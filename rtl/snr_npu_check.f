@@ -10,6 +10,9 @@ check/snr_cp_chk.sv
 check/snr_dma_chk.sv
 check/snr_tvt_chk.sv
 check/snr_corner_turn_chk.sv
+check/snr_pe_chk.sv
+check/snr_array_chk.sv
+check/snr_requant_chk.sv
 check/snr_gemm_acc_chk.sv
 check/snr_gemm_fetch_chk.sv
 check/snr_gemm_out_chk.sv

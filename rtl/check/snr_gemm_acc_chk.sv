@@ -1,4 +1,4 @@
-// Assertions for snr_gemm_acc: no 48-bit accumulator add overflows.
+// Assertions for snr_gemm_acc: no 48-bit accumulator add overflows, and the ring turns only for a column inside N.
 module snr_gemm_acc_chk #(
     parameter int unsigned ACC_W = 48
 ) (
@@ -10,7 +10,9 @@ module snr_gemm_acc_chk #(
     input logic             col_acc_row,
     input logic [ACC_W-1:0] prior,
     input logic [ACC_W-1:0] addend,
-    input logic [ACC_W-1:0] sum
+    input logic [ACC_W-1:0] sum,
+    input logic [ACC_W-1:0] ring_head,
+    input logic [ACC_W-1:0] ring_tail
 );
 
   default clocking cb @(posedge clk);
@@ -28,6 +30,8 @@ module snr_gemm_acc_chk #(
   assert property (col_acc_valid && col_acc_kfirst |-> prior == '0);
   a_live_in_row :
   assert property (col_acc_live |-> col_acc_row);
+  a_ring_hold :
+  assert property (!col_acc_row |=> $stable(ring_head) && $stable(ring_tail));
   a_no_x :
   assert property (!$isunknown({col_acc_valid, col_acc_kfirst, col_acc_live, col_acc_row}));
 
@@ -44,5 +48,7 @@ bind snr_gemm_acc snr_gemm_acc_chk #(
     .col_acc_row   (col_acc_valid && col_acc_used),
     .prior         (prior),
     .addend        (addend),
-    .sum           (sum)
+    .sum           (sum),
+    .ring_head     (ring_q[0]),
+    .ring_tail     (ring_q[ARRAY-1])
 );

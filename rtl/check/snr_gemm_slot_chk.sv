@@ -1,4 +1,4 @@
-// Assertions for snr_gemm_slot: credits stay in range and rows are taken only when present.
+// Assertions for snr_gemm_slot: credits stay in range, rows are taken only when present, and the slot register loads only for its slot.
 module snr_gemm_slot_chk
   import snr_gemm_pkg::*;
 #(
@@ -14,7 +14,9 @@ module snr_gemm_slot_chk
     input logic                wgt_ready,
     input logic                swap,
     input logic                acc,
-    input logic [   ARRAY-1:0] capture
+    input logic [   ARRAY-1:0] capture,
+    input logic [ARRAY*16-1:0] act_data,
+    input logic [ARRAY*16-1:0] wgt_data
 );
 
   default clocking cb @(posedge clk);
@@ -35,6 +37,14 @@ module snr_gemm_slot_chk
   a_swap_on_row :
   assert property (swap |-> acc);
 
+  // SLOT REGISTER
+  // The data loads in the same edge as its tag, so it may differ from the
+  // previous cycle only where the tag is set.
+  a_act_hold :
+  assert property (!acc |-> $stable(act_data));
+  a_wgt_hold :
+  assert property ((capture == '0) |-> $stable(wgt_data));
+
 endmodule
 
 bind snr_gemm_slot snr_gemm_slot_chk #(
@@ -49,5 +59,7 @@ bind snr_gemm_slot snr_gemm_slot_chk #(
     .wgt_ready(slot_wgt_ready),
     .swap     (slot_arr_swap_s0),
     .acc      (slot_arr_acc_s0),
-    .capture  (slot_arr_capture_s0)
+    .capture  (slot_arr_capture_s0),
+    .act_data (slot_arr_act_s0),
+    .wgt_data (slot_arr_wgt_s0)
 );

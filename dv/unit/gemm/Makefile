@@ -44,6 +44,9 @@ RTL := \
   rtl/check/snr_ram_1r1w_chk.sv \
   rtl/check/snr_spad_chk.sv \
   rtl/check/snr_gemm_chk.sv \
+  rtl/check/snr_pe_chk.sv \
+  rtl/check/snr_array_chk.sv \
+  rtl/check/snr_requant_chk.sv \
   rtl/check/snr_gemm_acc_chk.sv \
   rtl/check/snr_gemm_fetch_chk.sv \
   rtl/check/snr_gemm_out_chk.sv \

@@ -54,6 +54,7 @@ struct Tally {
   int saturated = 0;
   int ops_by_mode[3] = {0, 0, 0};
   int out_fmt[3] = {0, 0, 0};
+  uint64_t toggles_inside = 0;  // most changes of one column inside N
 } g_tally;
 
 #define CHECK(cond, ...)                         \
@@ -234,6 +235,15 @@ class Harness {
   }
 
   void clear_write_counts() { std::fill(write_count_.begin(), write_count_.end(), 0); }
+
+  // Datapath register changes counted by the wrapper from the next cycle on.
+  void clear_toggles() {
+    top_->toggle_clear = 1;
+    step();
+    top_->toggle_clear = 0;
+  }
+  uint32_t column_toggles(int column) const { return top_->col_toggles[column]; }
+  uint32_t all_toggles() const { return top_->all_toggles; }
   const std::vector<uint8_t>& write_counts() const { return write_count_; }
 
   // Issues one op and waits for its response. stop_after < 0 runs it
@@ -309,6 +319,7 @@ class Harness {
     top_->model_w_ready = 0;
     top_->load_valid = 0;
     top_->read_valid = 0;
+    top_->toggle_clear = 0;
   }
 
   Vtb_gemm* top() { return top_.get(); }
@@ -595,6 +606,58 @@ int test_directed(Harness& h) {
     }
   }
   return n;
+}
+
+// An idle array changes no datapath register.
+void check_idle(Harness& h, int cycles, const char* after) {
+  h.clear_toggles();
+  for (int i = 0; i < cycles; i++) h.step();
+  CHECK(h.all_toggles() == 0, "idle after %s: %u datapath register changes in %d cycles, expected 0", after,
+        h.all_toggles(), cycles);
+}
+
+// Edge tiles narrower than the array. The columns past N change none of
+// their MAC-path registers, accumulator or requantizer. A column inside N
+// changes each MAC-path register at most once per row inside M, its ring
+// head once per activation slot and its requantizer once per written row.
+int test_toggles(Harness& h) {
+  const int A = kArray;
+  check_idle(h, 300, "reset");
+  const std::vector<Shape> shapes = {
+      {0, A + 3, A - 3, 2 * A + 5}, {1, A - 2, A - 3, 2 * A + 5}, {2, 2 * A + 1, A - 3, A + 1},
+      {0, A - 1, 1, A},             {1, 1, A - 1, 3 * A},         {2, A, 2, 2 * A - 1},
+  };
+  int count = 0;
+  for (const auto& shape : shapes) {
+    Op op = make_op(shape.mode, shape.m, shape.n, shape.k, h.rng);
+    if (!place(op, h.rng, false)) continue;
+    fill_random(h.sp.mem, h.rng);
+    h.clear_toggles();
+    run_checked(h, op, false, "toggles");
+    count++;
+    const uint64_t rows = mac_rows(op, 0, tiles_of(op));
+    const uint64_t slots = uint64_t(tiles_of(op)) * ((op.k + A - 1) / A) * A;
+    const uint64_t written = rows / ((op.k + A - 1) / A);
+    const uint64_t bound = 3 * uint64_t(A) * rows + slots + written;
+    // Random operands move the first column, so a count of zero there
+    // means the counter does not see the registers.
+    CHECK(h.column_toggles(0) > 0, "toggles: no change counted in column 0");
+    for (int column = 0; column < A; column++) {
+      const uint32_t toggles = h.column_toggles(column);
+      if (column < op.n) g_tally.toggles_inside = std::max<uint64_t>(g_tally.toggles_inside, toggles);
+      if (column >= op.n) {
+        CHECK(toggles == 0, "toggles %s m=%d n=%d k=%d: column %d past N changed %u times, expected 0",
+              mode_name(op.hdr.subop), op.m, op.n, op.k, column, toggles);
+      } else {
+        CHECK(toggles <= bound, "toggles %s m=%d n=%d k=%d: column %d changed %u times, at most %llu",
+              mode_name(op.hdr.subop), op.m, op.n, op.k, column, toggles, (unsigned long long)bound);
+      }
+    }
+    check_idle(h, 100, "an edge-tile op");
+  }
+  std::printf("tb_gemm: toggles: %d edge-tile ops, columns past N unchanged, at most %llu changes in a column inside N\n",
+              count, (unsigned long long)g_tally.toggles_inside);
+  return count;
 }
 
 int test_random(Harness& h, int count, bool preempt) {
@@ -890,6 +953,7 @@ int main(int argc, char** argv) {
     if (test == "all" || test == "errors") n += test_errors(h);
     if (test == "all" || test == "random") n += test_random(h, count, false);
     if (test == "all" || test == "preempt") n += test_random(h, count / 2, true);
+    if (test == "all" || test == "toggles") n += test_toggles(h);
     if (test == "all" || test == "reset") n += test_reset(h);
     if (test == "all" || test == "spad") n += test_rtl_spad(h, kArray == 32 ? 2 : 6);
     std::printf("tb_gemm: %d ops checked in %llu cycles\n", n, (unsigned long long)h.cycle());

@@ -59,7 +59,11 @@ module tb_gemm
     // status
     output logic                   busy,
     output logic                   mac_active,
-    output logic                   tile_done
+    output logic                   tile_done,
+    // datapath register changes since the last clear
+    input  logic                   toggle_clear,
+    output logic [   ARRAY*32-1:0] col_toggles,
+    output logic [           31:0] all_toggles
 );
 
   unit_op_t                  op;
@@ -174,6 +178,95 @@ module tb_gemm
   assign w_req_write    = w_req.write;
   assign w_req_mask     = w_req.mask;
   assign w_req_data     = w_req.data;
+
+  // TOGGLE COUNT
+  // Counts the datapath registers of the array that change value in each
+  // cycle. A column counts the activation, product and partial sum of its
+  // PEs, its accumulator ring head and its requantizer output. The total
+  // adds the PE weights, the last skew stages and the de-skewed row.
+  localparam int unsigned PSUM_W = 32 + $clog2(ARRAY);
+
+  logic [ARRAY-1:0][ARRAY*3+1:0] col_changed;
+  logic [ARRAY-1:0][ARRAY*3-1:0] weight_changed;
+  logic [ARRAY-1:0][        1:0] skew_changed;
+
+  for (genvar n = 0; n < ARRAY; n++) begin : g_watch_col
+    logic [ACC_W-1:0] ring_prev;
+    logic [     31:0] value_prev;
+    logic [     15:0] row_act_prev;
+    logic [     15:0] col_wgt_prev;
+
+    always_ff @(posedge clk) begin
+      ring_prev    <= u_gemm.u_array.g_col[n].u_acc.ring_q[0];
+      value_prev   <= u_gemm.u_array.g_col[n].u_requant.value_q;
+      row_act_prev <= u_gemm.u_array.row_act[n];
+      col_wgt_prev <= u_gemm.u_array.col_wgt[n];
+    end
+
+    assign col_changed[n][ARRAY*3] = (u_gemm.u_array.g_col[n].u_acc.ring_q[0] != ring_prev);
+    assign col_changed[n][ARRAY*3+1] = (u_gemm.u_array.g_col[n].u_requant.value_q != value_prev);
+    assign skew_changed[n] = {
+      u_gemm.u_array.row_act[n] != row_act_prev, u_gemm.u_array.col_wgt[n] != col_wgt_prev
+    };
+
+    for (genvar k = 0; k < ARRAY; k++) begin : g_watch_pe
+      logic [      15:0] act_prev;
+      logic [      31:0] prod_prev;
+      logic [PSUM_W-1:0] sum_prev;
+      logic [      15:0] pass_prev;
+      logic [      15:0] shadow_prev;
+      logic [      15:0] active_prev;
+
+      always_ff @(posedge clk) begin
+        act_prev    <= u_gemm.u_array.g_pe_row[k].g_pe_col[n].u_pe.act_q;
+        prod_prev   <= u_gemm.u_array.g_pe_row[k].g_pe_col[n].u_pe.prod_q;
+        sum_prev    <= u_gemm.u_array.g_pe_row[k].g_pe_col[n].u_pe.sum_q;
+        pass_prev   <= u_gemm.u_array.g_pe_row[k].g_pe_col[n].u_pe.wgt_pass_q;
+        shadow_prev <= u_gemm.u_array.g_pe_row[k].g_pe_col[n].u_pe.shadow_q;
+        active_prev <= u_gemm.u_array.g_pe_row[k].g_pe_col[n].u_pe.active_q;
+      end
+
+      assign col_changed[n][k*3+:3] = {
+        u_gemm.u_array.g_pe_row[k].g_pe_col[n].u_pe.act_q != act_prev,
+        u_gemm.u_array.g_pe_row[k].g_pe_col[n].u_pe.prod_q != prod_prev,
+        u_gemm.u_array.g_pe_row[k].g_pe_col[n].u_pe.sum_q != sum_prev
+      };
+      assign weight_changed[n][k*3+:3] = {
+        u_gemm.u_array.g_pe_row[k].g_pe_col[n].u_pe.wgt_pass_q != pass_prev,
+        u_gemm.u_array.g_pe_row[k].g_pe_col[n].u_pe.shadow_q != shadow_prev,
+        u_gemm.u_array.g_pe_row[k].g_pe_col[n].u_pe.active_q != active_prev
+      };
+    end
+  end
+
+  logic [31:0] row_value_prev[ARRAY];
+  logic [31:0] cycle_changes;
+
+  always_ff @(posedge clk) begin
+    for (int n = 0; n < ARRAY; n++) begin
+      row_value_prev[n] <= u_gemm.u_array.row_value[n*32+:32];
+    end
+  end
+
+  always_comb begin
+    cycle_changes = 32'($countones(weight_changed)) + 32'($countones(skew_changed));
+    for (int n = 0; n < ARRAY; n++) begin
+      cycle_changes += 32'($countones(col_changed[n]));
+      cycle_changes += 32'(u_gemm.u_array.row_value[n*32+:32] != row_value_prev[n]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (toggle_clear) begin
+      col_toggles <= '0;
+      all_toggles <= '0;
+    end else begin
+      for (int n = 0; n < ARRAY; n++) begin
+        col_toggles[n*32+:32] <= col_toggles[n*32+:32] + 32'($countones(col_changed[n]));
+      end
+      all_toggles <= all_toggles + cycle_changes;
+    end
+  end
 
   // Responses of the write-only and idle ports have no reader.
   logic unused_rsp;

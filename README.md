@@ -207,8 +207,12 @@ build's parameters or at the reduced sizes given in
 - The register-file macro path of `snr_ram_1r1w` ran only by hand (GEMM
   unit testbench with `SNR_ASAP7` and the project's macro models), and the
   models assume active-high enables and write mask.
-- The array's flop enables are checked only through results. No test
-  counts toggles, so an enable stuck on would pass.
+- The array's enable checkers and the GEMM unit testbench's toggle count
+  see an enable only through the value it loads. An enable stuck on in a
+  delay stage whose input changes only in the cycle before its own load
+  moves no data and passes (the first de-skew stage, tried on a scratch
+  copy), and the inner skew and de-skew stages are checked only through
+  the last stage of their line.
 - The GEMM output skid holds 128 lines (large) and 32 (small) rather than
   the plan's 2 x ARRAY, because the credits must cover the array pipeline,
   which cannot stall. `doc/design_review.rst` records the change.
