@@ -541,14 +541,17 @@ first de-skew stage loads in every cycle        none, the run passes
 The first de-skew stage takes the requantizer output, which changes only in
 the cycle before that stage would load, so forcing its enable high moves no
 data and changes no register value. Neither the checkers nor the toggle
-count can see it. The same holds for any later stage of a delay line whose
-previous stage is enabled correctly.
+count can see it. By the same reasoning a later stage of a delay line whose
+previous stage is enabled correctly would pass as well, which we did not
+try.
 
 The copy with the MAC tag set past N was caught before these checkers as
-well, by ``a_live_in_row`` of ``snr_gemm_acc_chk``. With the new checkers
-left out, the toggle count alone fails the copy whose PE activation loads
-in every cycle (a column past N changed 175 times in an A x B^T op of
-M = 17, N = 5, K = 9), while every op of that run still matches the model.
+well, by ``a_live_in_row`` of ``snr_gemm_acc_chk``. The copy whose PE
+activation loads in every cycle passes the whole unit testbench of the tree
+before these checks. With the new checkers left out, the toggle count alone
+fails it (column 7, past N, counted 175 register changes in an A x B^T op
+of M = 17, N = 5, K = 9), while every op of that run still matches the
+model.
 
 Measured results
 ----------------
