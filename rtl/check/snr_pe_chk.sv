@@ -23,35 +23,84 @@ module snr_pe_chk #(
   default disable iff (!rst_n);
   // verilator lint_on SYNCASYNCNET
 
-  // MAC TAG, ONE AND TWO STAGES ON
-  // Taken from the PE's input, not from its own tag flops, so a tag flop
-  // stuck high shows up as a product or sum that moves.
-  logic product_due_q;
-  logic sum_due_q;
+  // LOADS DUE
+  // The product and sum are due one and two cycles after the PE's MAC
+  // input, not after its own tag flops, so a tag flop stuck high shows up
+  // as a product or sum that moves.
+  typedef struct packed {
+    logic act;
+    logic prod;
+    logic sum;
+    logic pass;
+    logic shadow;
+    logic active;
+  } pe_regs_t;
+
+  logic     product_due_q;
+  logic     sum_due_q;
+  pe_regs_t loaded_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       product_due_q <= 1'b0;
       sum_due_q     <= 1'b0;
+      loaded_q      <= '0;
     end else begin
       product_due_q <= mac_in;
-      sum_due_q     <= product_due_q;
+      sum_due_q <= product_due_q;
+      loaded_q <= '{
+          act: mac_in,
+          prod: product_due_q,
+          sum: sum_due_q,
+          pass: wgt_valid_in,
+          shadow: capture_in,
+          active: swap_in
+      };
     end
   end
 
+  // REGISTERS MOVED
+  // Each property reads two bits, so the 1,024 PEs of the large build keep
+  // one copy of every register here rather than one per $stable.
+  logic     [      15:0] act_prev;
+  logic     [      31:0] prod_prev;
+  logic     [PSUM_W-1:0] sum_prev;
+  logic     [      15:0] pass_prev;
+  logic     [      15:0] shadow_prev;
+  logic     [      15:0] active_prev;
+  pe_regs_t              moved;
+
+  always_ff @(posedge clk) begin
+    act_prev    <= act_q;
+    prod_prev   <= prod_q;
+    sum_prev    <= sum_q;
+    pass_prev   <= wgt_pass_q;
+    shadow_prev <= shadow_q;
+    active_prev <= active_q;
+  end
+
+  assign moved = '{
+          act: act_q != act_prev,
+          prod: prod_q != prod_prev,
+          sum: sum_q != sum_prev,
+          pass: wgt_pass_q != pass_prev,
+          shadow: shadow_q != shadow_prev,
+          active: active_q != active_prev
+      };
+
   // HOLDS
   a_act_hold :
-  assert property (!mac_in |=> $stable(act_q));
+  assert property (!moved.act || loaded_q.act);
   a_prod_hold :
-  assert property (!product_due_q |=> $stable(prod_q));
+  assert property (!moved.prod || loaded_q.prod);
   a_sum_hold :
-  assert property (!sum_due_q |=> $stable(sum_q));
+  assert property (!moved.sum || loaded_q.sum);
   a_pass_hold :
-  assert property (!wgt_valid_in |=> $stable(wgt_pass_q));
+  assert property (!moved.pass || loaded_q.pass);
   a_shadow_hold :
-  assert property (!capture_in |=> $stable(shadow_q));
+  assert property (!moved.shadow || loaded_q.shadow);
   a_active_hold :
-  assert property (!swap_in |=> $stable(active_q));
+  assert property (!moved.active || loaded_q.active);
 
 endmodule
 
