@@ -446,7 +446,8 @@ checker                 checks
                         de-skewed row hold between their rows
 ``snr_pe_chk``          activation, product, partial sum, pass, shadow and
                         active weight hold in every cycle their tag does not
-                        load them
+                        load them (one property, ``a_hold``, whose message
+                        names the registers that moved)
 ``snr_gemm_acc_chk``    no 48-bit accumulator add wraps, first K-step starts
                         from zero, a partial sum is added only for a row of a
                         column inside N, the ring holds unless such a row
@@ -526,9 +527,9 @@ every run but one:
 ==============================================  ==============================
 copy                                            first failing check
 ==============================================  ==============================
-PE activation loads in every cycle              ``snr_pe_chk`` ``a_act_hold``
-PE partial sum loads in every cycle             ``snr_pe_chk`` ``a_sum_hold``
-PE pass register loads in every cycle           ``snr_pe_chk`` ``a_pass_hold``
+PE activation loads in every cycle              ``snr_pe_chk`` ``a_hold`` (act)
+PE partial sum loads in every cycle             ``snr_pe_chk`` ``a_hold`` (sum)
+PE pass register loads in every cycle           ``snr_pe_chk`` ``a_hold`` (pass)
 MAC tag set for columns past N                  ``snr_array_chk`` ``a_mac_tags``
 accumulator ring turns for columns past N       ``snr_gemm_acc_chk`` ``a_ring_hold``
 requantizer first stage loads for columns       ``snr_requant_chk`` ``a_part_hold``

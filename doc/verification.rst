@@ -417,7 +417,7 @@ so every test that runs a GEMM checks the flop enables, and an enable that
 is stuck on fails the test even where the results stay right. We built the
 small bench from scratch copies with the MAC tag set for columns past N and
 with the PE activation loading in every cycle, and ``gemm_modes`` failed on
-both (``a_mac_tags`` and ``a_act_hold``).
+both (``a_mac_tags`` and ``a_hold``).
 
 The testbench pieces have a check of their own (``selftest``) that needs no
 RTL: random legal traffic against the memory model, each protocol rule

@@ -60,8 +60,6 @@ module snr_pe_chk #(
   end
 
   // REGISTERS MOVED
-  // Each property reads two bits, so the 1,024 PEs of the large build keep
-  // one copy of every register here rather than one per $stable.
   logic     [      15:0] act_prev;
   logic     [      31:0] prod_prev;
   logic     [PSUM_W-1:0] sum_prev;
@@ -88,19 +86,13 @@ module snr_pe_chk #(
           active: active_q != active_prev
       };
 
-  // HOLDS
-  a_act_hold :
-  assert property (!moved.act || loaded_q.act);
-  a_prod_hold :
-  assert property (!moved.prod || loaded_q.prod);
-  a_sum_hold :
-  assert property (!moved.sum || loaded_q.sum);
-  a_pass_hold :
-  assert property (!moved.pass || loaded_q.pass);
-  a_shadow_hold :
-  assert property (!moved.shadow || loaded_q.shadow);
-  a_active_hold :
-  assert property (!moved.active || loaded_q.active);
+  // HOLD
+  // One property covers all six registers, because Verilator writes out the
+  // code of every property once per instance, 1,024 times in the large
+  // build. The message names the registers that moved.
+  a_hold :
+  assert property ((moved & ~loaded_q) == '0)
+  else $error("moved without a load (act prod sum pass shadow active): %b", moved & ~loaded_q);
 
 endmodule
 
