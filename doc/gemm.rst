@@ -554,6 +554,19 @@ fails it (column 7, past N, counted 175 register changes in an A x B^T op
 of M = 17, N = 5, K = 9), while every op of that run still matches the
 model.
 
+The checks cost little in the small build. The small unit testbench ran its
+random ops at seed 1 (``+test=random``) in 0.38 s of CPU with them and 0.21
+s without, and the top-level ``gemm_modes`` takes about a second. The large
+build pays for its 1,024 PEs. Its unit testbench generates 38.3 MB of C++
+with the checkers and the toggle count, against 23.0 MB before them, and on
+the shared machine, under load from layouts, its compile took about 25
+minutes against 4.4. Seed 1 of the large ``make run`` took 3.3 minutes of
+CPU against 1.6 before. With the first form of the PE checker, six
+properties per PE, a seed took about 7 minutes, which is why the PE checker
+has a single property. These times were taken under different loads and are
+rough. The large top-level build, which carries the checkers without the
+toggle count, was not built with them.
+
 Measured results
 ----------------
 

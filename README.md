@@ -212,7 +212,10 @@ build's parameters or at the reduced sizes given in
   delay stage whose input changes only in the cycle before its own load
   moves no data and passes (the first de-skew stage, tried on a scratch
   copy), and the inner skew and de-skew stages are checked only through
-  the last stage of their line.
+  the last stage of their line. The checkers and the toggle count make
+  the large GEMM unit testbench compile and run several times slower
+  (`doc/gemm.rst`), and the large top-level build was not measured with
+  them.
 - The GEMM output skid holds 128 lines (large) and 32 (small) rather than
   the plan's 2 x ARRAY, because the credits must cover the array pipeline,
   which cannot stall. `doc/design_review.rst` records the change.
