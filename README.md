@@ -138,7 +138,7 @@ mutants, formal and coverage.
 | random top-level programs of both classes with preemption, aborts, bus errors, configuration writes and reset, small build | every run matches the model | 50 of 50 runs (5 tests, seeds 1 to 10) | `make soak SEEDS=10` |
 | the same, large build | every run matches the model | 30 of 30 runs (5 tests, seeds 1 to 6) | `make soak BUILD=large SEEDS=6` |
 | RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.9% lines, 99.0% branches, 123 of 123 cover statements hit | `make coverage` |
-| mutants | every one caught, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| mutants | every one caught, at most two waived | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 18 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
 | small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,251.7 ps, 1,269,725 cells, 150,211 flops (+577.9 ps before the scratchpad request slices) | `make synth-small` |
 | large build, synthesis at WC, whole | no negative slack at 3,125 ps | +707.9 ps, 4,931,007 cells, 493,515 flops (RTL before the slices) | `make synth-large` |
@@ -210,13 +210,18 @@ build's parameters or at the reduced sizes given in
 - The register-file macro path of `snr_ram_1r1w` ran only by hand (GEMM
   unit testbench with `SNR_ASAP7` and the project's macro models), and the
   models assume active-high enables and write mask.
-- The array's flop enables are checked only through results. No test
-  counts toggles, so an enable stuck on would pass.
+- The array's enable checkers and the GEMM unit testbench's toggle count
+  see an enable only through the value it loads. An enable stuck on in a
+  delay stage whose input changes only in the cycle before its own load
+  moves no data and passes (the first de-skew stage, tried on a scratch
+  copy), and the inner skew and de-skew stages are checked only through
+  the last stage of their line. The checkers and the toggle count make
+  the large GEMM unit testbench compile and run several times slower
+  (`doc/gemm.rst`), and the large top-level build was not measured with
+  them.
 - The GEMM output skid holds 128 lines (large) and 32 (small) rather than
   the plan's 2 x ARRAY, because the credits must cover the array pipeline,
   which cannot stall. `doc/design_review.rst` records the change.
-- The scratchpad response fence (`snr_spad_fence`) has no unit test. The
-  top-level tests exercise it.
 - For a job stopped by an abort or an error, `doc/interface.rst` bounds
   what it leaves (memory bytes, `TABLE_STATUS`, `LOSS`, `NORM`,
   `STEP_FLAGS`, the tile and byte counters) rather than fixing it, because
@@ -235,8 +240,6 @@ build's parameters or at the reduced sizes given in
 - The DMA store's line queue covers 32 cycles of scratchpad read latency,
   and bank conflicts can stretch a read to about 41, so a store runs below
   16 bytes a cycle while heavy conflicts last.
-- Mutant 32 (command processor) is waived on an argument, not proved
-  equivalent (see `doc/mutants.rst`).
 - Statistics and register polish beyond the counters listed in
   `doc/interface.rst` are not built.
 
