@@ -104,18 +104,18 @@ that op index.
 Checks in the command processor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=============================================  ===============
-condition                                      code
-=============================================  ===============
-unknown opcode                                 ``ERR_BAD_OP``
-LOOP with count 0                              ``ERR_BAD_OP``
-DMA with ``mflags[1]`` and ``arg`` above 7     ``ERR_BAD_OP``
-COMMIT, OPT or VEC MSE in an inference program ``ERR_CLASS``
-op line outside the class window               ``ERR_WINDOW``
-preload lines outside the class window         ``ERR_PRELOAD``
-descriptor fetch answered with an error        ``ERR_DESC``
-preload answered with an error                 ``ERR_RD_RESP``
-=============================================  ===============
+==============================================  ===============
+condition                                       code
+==============================================  ===============
+unknown opcode                                  ``ERR_BAD_OP``
+LOOP with count 0                               ``ERR_BAD_OP``
+DMA with ``mflags[1]`` and ``arg`` above 7      ``ERR_BAD_OP``
+COMMIT, OPT or VEC MSE in an inference program  ``ERR_CLASS``
+op line outside the class window                ``ERR_WINDOW``
+preload lines outside the class window          ``ERR_PRELOAD``
+descriptor fetch answered with an error         ``ERR_DESC``
+preload answered with an error                  ``ERR_RD_RESP``
+==============================================  ===============
 
 Every other field is checked by the unit that runs the op. An op refused
 here fails when it reaches the head, its class may issue and every earlier

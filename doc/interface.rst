@@ -74,63 +74,63 @@ fields not listed read 0, address bits [1:0] are ignored, and the window
 registers and the low base words keep all 32 bits. A ring size above 12 is
 ignored, and tail bits above bit ``s`` are dropped.
 
-==========  ==================  ======  ==============================================
-offset      name                access  fields
-==========  ==================  ======  ==============================================
-0x000       ``ID``              RO      0x534E5231
-0x004       ``BUILD``           RO      [7:0] ARRAY, [15:8] VEC_LANES,
-                                        [23:16] log2 of scratchpad lines
-0x010       ``IRQ_STATUS``      W1C     [0] inference done, [1] training committed,
-                                        [2] training ended uncommitted, [3] error
-0x014       ``IRQ_ENABLE``      RW      [3:0] as ``IRQ_STATUS``
-0x018       ``ABORT``           WO      write 1 to [0] to abort the training job
-0x01C       ``STATE``           RO      [0] training job active, [1] training
-                                        preempted, [2] inference job active,
-                                        [3] commit in progress, [4] abort pending
-0x020       ``ERR_INFO``        RO/W1C  [7:0] code, [8] class, [31:16] op index of
-                                        the last error; any write clears it
-0x040       ``TRAIN_RING_BASE_LO``  RW  ring base [31:6], bits [5:0] read 0
-0x044       ``TRAIN_RING_BASE_HI``  RW  [7:0] ring base [39:32]
-0x048       ``TRAIN_RING_SIZE``     RW  [3:0] log2 of the slot count, 0 to 12
-0x04C       ``TRAIN_RING_TAIL``     RW  doorbell, index and wrap bit
-0x050       ``TRAIN_RING_HEAD``     RO  index and wrap bit
-0x060-070   ``INFER_RING_*``    as above for the inference ring
-0x080       ``CFG_LR``          RW      shadow learning rate, Q16.16
-0x084       ``CFG_MU``          RW      shadow momentum, Q16.16
-0x088       ``CFG_GSCALE``      RW      shadow gradient scale, Q16.16
-0x08C       ``CFG_TWIN_BASE``   RW      shadow training window, first line
-0x090       ``CFG_TWIN_LIMIT``  RW      shadow training window, one past the last line
-0x094       ``INF_WIN_BASE``    RW      inference window, first line
-0x098       ``INF_WIN_LIMIT``   RW      inference window, one past the last line
-0x0A0-0B0   ``ACT_*``           RO      active copies of 0x080 to 0x090, same order
-0x0C0       ``TT_INDEX``        RW      [5:0] entry to program
-0x0C4       ``TT_BASE0_LO``     RW      region 0 base [31:0], bits [5:0] must be 0
-0x0C8       ``TT_BASE0_HI``     RW      [7:0] region 0 base [39:32]
-0x0CC       ``TT_BASE1_LO``     RW      region 1 base [31:0]
-0x0D0       ``TT_BASE1_HI``     RW      [7:0] region 1 base [39:32]
-0x0D4       ``TT_SIZE``         RW      region size in bytes
-0x0D8       ``TT_CMD``          WO      [1:0] kind (0 invalid, 1 scratch,
-                                        2 versioned): program entry ``TT_INDEX``
-0x0DC       ``TT_STATUS``       RO      [1:0] result of the last command
-                                        (0 ok, 1 overlap, 2 busy, 3 bad), [31] pending
-0x0E0       ``TT_COMMITTED_LO`` RO      committed bits of entries 31..0
-0x0E4       ``TT_COMMITTED_HI`` RO      committed bits of entries 63..32
-0x0E8       ``TT_DIRTY_LO``     RO      dirty bits of entries 31..0
-0x0EC       ``TT_DIRTY_HI``     RO      dirty bits of entries 63..32
-0x100       ``LOSS_LO``         RO      loss register [31:0]
-0x104       ``LOSS_HI``         RO      loss register [63:32]
-0x108       ``NORM_LO``         RO      gradient norm register [31:0]
-0x10C       ``NORM_HI``         RO      gradient norm register [63:32]
-0x110       ``STEP_FLAGS``      RO      [0] step invalid, [1] loss saturated,
-                                        [2] norm saturated, [3] training write
-                                        error, [4] training read error, [5]
-                                        inference write error, [6] inference read error
-0x114       ``TABLE_STATUS``    RO      3 bits per class c and table t at bit
-                                        3*(4c+t): {active bank, bank 1 valid,
-                                        bank 0 valid}
-0x200-257   statistics          RO      64-bit counters, low word first, below
-0x2FC       ``STATS_CLEAR``     WO      any write clears every counter
-==========  ==================  ======  ==============================================
+==========  ======================  ======  ===============================================
+offset      name                    access  fields
+==========  ======================  ======  ===============================================
+0x000       ``ID``                  RO      0x534E5231
+0x004       ``BUILD``               RO      [7:0] ARRAY, [15:8] VEC_LANES,
+                                            [23:16] log2 of scratchpad lines
+0x010       ``IRQ_STATUS``          W1C     [0] inference done, [1] training committed,
+                                            [2] training ended uncommitted, [3] error
+0x014       ``IRQ_ENABLE``          RW      [3:0] as ``IRQ_STATUS``
+0x018       ``ABORT``               WO      write 1 to [0] to abort the training job
+0x01C       ``STATE``               RO      [0] training job active, [1] training
+                                            preempted, [2] inference job active,
+                                            [3] commit in progress, [4] abort pending
+0x020       ``ERR_INFO``            RO/W1C  [7:0] code, [8] class, [31:16] op index of
+                                            the last error; any write clears it
+0x040       ``TRAIN_RING_BASE_LO``  RW      ring base [31:6], bits [5:0] read 0
+0x044       ``TRAIN_RING_BASE_HI``  RW      [7:0] ring base [39:32]
+0x048       ``TRAIN_RING_SIZE``     RW      [3:0] log2 of the slot count, 0 to 12
+0x04C       ``TRAIN_RING_TAIL``     RW      doorbell, index and wrap bit
+0x050       ``TRAIN_RING_HEAD``     RO      index and wrap bit
+0x060-070   ``INFER_RING_*``                as above for the inference ring
+0x080       ``CFG_LR``              RW      shadow learning rate, Q16.16
+0x084       ``CFG_MU``              RW      shadow momentum, Q16.16
+0x088       ``CFG_GSCALE``          RW      shadow gradient scale, Q16.16
+0x08C       ``CFG_TWIN_BASE``       RW      shadow training window, first line
+0x090       ``CFG_TWIN_LIMIT``      RW      shadow training window, one past the last line
+0x094       ``INF_WIN_BASE``        RW      inference window, first line
+0x098       ``INF_WIN_LIMIT``       RW      inference window, one past the last line
+0x0A0-0B0   ``ACT_*``               RO      active copies of 0x080 to 0x090, same order
+0x0C0       ``TT_INDEX``            RW      [5:0] entry to program
+0x0C4       ``TT_BASE0_LO``         RW      region 0 base [31:0], bits [5:0] must be 0
+0x0C8       ``TT_BASE0_HI``         RW      [7:0] region 0 base [39:32]
+0x0CC       ``TT_BASE1_LO``         RW      region 1 base [31:0]
+0x0D0       ``TT_BASE1_HI``         RW      [7:0] region 1 base [39:32]
+0x0D4       ``TT_SIZE``             RW      region size in bytes
+0x0D8       ``TT_CMD``              WO      [1:0] kind (0 invalid, 1 scratch,
+                                            2 versioned): program entry ``TT_INDEX``
+0x0DC       ``TT_STATUS``           RO      [1:0] result of the last command
+                                            (0 ok, 1 overlap, 2 busy, 3 bad), [31] pending
+0x0E0       ``TT_COMMITTED_LO``     RO      committed bits of entries 31..0
+0x0E4       ``TT_COMMITTED_HI``     RO      committed bits of entries 63..32
+0x0E8       ``TT_DIRTY_LO``         RO      dirty bits of entries 31..0
+0x0EC       ``TT_DIRTY_HI``         RO      dirty bits of entries 63..32
+0x100       ``LOSS_LO``             RO      loss register [31:0]
+0x104       ``LOSS_HI``             RO      loss register [63:32]
+0x108       ``NORM_LO``             RO      gradient norm register [31:0]
+0x10C       ``NORM_HI``             RO      gradient norm register [63:32]
+0x110       ``STEP_FLAGS``          RO      [0] step invalid, [1] loss saturated,
+                                            [2] norm saturated, [3] training write
+                                            error, [4] training read error, [5]
+                                            inference write error, [6] inference read error
+0x114       ``TABLE_STATUS``        RO      3 bits per class c and table t at bit
+                                            3*(4c+t): {active bank, bank 1 valid,
+                                            bank 0 valid}
+0x200-257   statistics              RO      64-bit counters, low word first, below
+0x2FC       ``STATS_CLEAR``         WO      any write clears every counter
+==========  ======================  ======  ===============================================
 
 Statistics counters, each a LO/HI pair: 0x200 cycles, 0x208 DMA busy
 cycles, 0x210 GEMM busy cycles, 0x218 vector busy cycles, 0x220 optimizer
@@ -354,14 +354,14 @@ with ``ERR_CLASS``.
 LOOP
 ~~~~
 
-=========  =====  ===========  =================================================
-bytes      type   field        meaning
-=========  =====  ===========  =================================================
-3          u8     ``subop``    [0] selects loop counter 0 or 1
-4..5       u16    ``target``   op index of the first op of the body
-6..7       u16    ``count``    times the body runs, 1 or more
-16..47     i32[8] ``step``     added to argument register i each time
-=========  =====  ===========  =================================================
+=========  ======  ===========  =================================================
+bytes      type    field        meaning
+=========  ======  ===========  =================================================
+3          u8      ``subop``    [0] selects loop counter 0 or 1
+4..5       u16     ``target``   op index of the first op of the body
+6..7       u16     ``count``    times the body runs, 1 or more
+16..47     i32[8]  ``step``     added to argument register i each time
+=========  ======  ===========  =================================================
 
 When a LOOP op is reached, ``step[i]`` is added to ``arg[i]`` for every i
 (wrapping 32-bit). Then, if counter L is idle, it is loaded with
@@ -445,16 +445,16 @@ from ``(t mod nt) * ARRAY`` with ``nt = ceil(n / ARRAY)``.
 Vector
 ~~~~~~
 
-=========  =====  ==========  =======================================================
-bytes      type   field       meaning
-=========  =====  ==========  =======================================================
-3          u8     ``subop``   function, table below
-4..5       u16    ``rows``    rows, 1 or more
-6..7       u16    ``cols``    elements per row, 1 or more
-8..55      ref[6] ``r0..r5``  operands, per function
-56..59     i32    ``c0``      constant
-60..63     i32    ``c1``      constant
-=========  =====  ==========  =======================================================
+=========  ======  ==========  =======================================================
+bytes      type    field       meaning
+=========  ======  ==========  =======================================================
+3          u8      ``subop``   function, table below
+4..5       u16     ``rows``    rows, 1 or more
+6..7       u16     ``cols``    elements per row, 1 or more
+8..55      ref[6]  ``r0..r5``  operands, per function
+56..59     i32     ``c0``      constant
+60..63     i32     ``c1``      constant
+=========  ======  ==========  =======================================================
 
 With BCAST1 (or BCAST2) set, ``r1`` (or ``r2``) is one row used for every
 row. LayerNorm's ``gamma`` and ``beta`` are always one row. Each output row
@@ -495,13 +495,13 @@ so ``next`` of a stopped vector op is the start row plus a multiple of four.
 Optimizer
 ~~~~~~~~~
 
-=========  =====  ==========  ===================================================
-bytes      type   field       meaning
-=========  =====  ==========  ===================================================
-3          u8     ``subop``   0 accumulate, 1 update
-4..7       u32    ``count``   elements, 1 or more
-8..55      ref[6] ``r0..r5``  operands (only ``line`` and ``frac`` are used)
-=========  =====  ==========  ===================================================
+=========  ======  ==========  ===================================================
+bytes      type    field       meaning
+=========  ======  ==========  ===================================================
+3          u8      ``subop``   0 accumulate, 1 update
+4..7       u32     ``count``   elements, 1 or more
+8..55      ref[6]  ``r0..r5``  operands (only ``line`` and ``frac`` are used)
+=========  ======  ==========  ===================================================
 
 Operands are flat arrays from their ``line``. Accumulate reads the INT32
 gradient ``r0`` and the INT32 accumulator ``r1``, and writes ``r1``. Update
