@@ -260,6 +260,7 @@ run_build   = $(word 1,$(subst ., ,$(1)))
 run_top     = $(or $(word 2,$(subst ., ,$(1))),$(TOP))
 run_dir     = $(ROOT)/$(SYN_DIR)/$(2)-$(1)
 run_out     = $(call run_dir,$(1),$(2))/$(3)/asap7/snr_$(call run_build,$(1))_$(call run_top,$(1))/base
+block_out   = $(call run_dir,$(1),pnr)/$(3)/asap7/snr_$(call run_build,$(1))_$(call run_top,$(1))_$(2)/base
 
 flow_home_check = @test -f "$$FLOW_HOME/Makefile" || \
   { echo "make $@: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts" >&2; exit 1; }
@@ -271,7 +272,27 @@ snapshot = rm -rf $(call run_dir,$(1),$(2)) && mkdir -p $(call run_dir,$(1),$(2)
 flow = cd $(call run_dir,$(1),$(2)) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
   make -f "$$FLOW_HOME/Makefile" DESIGN_CONFIG=$(call run_dir,$(1),$(2))/src/syn/config.mk \
   SNR_TREE=$(call run_dir,$(1),$(2))/src SNR_BUILD=$(call run_build,$(1)) \
-  SNR_TOP=$(call run_top,$(1)) SNR_PARAMS="$(PARAMS.$(1))" NUM_CORES=$(SYN_CORES) $(FLOW.$(1))
+  SNR_TOP=$(call run_top,$(1)) SNR_PARAMS="$(PARAMS.$(1))" SNR_BLOCKS="$(BLOCKS.$(1))" \
+  NUM_CORES=$(SYN_CORES) $(FLOW.$(1))
+
+# HIERARCHICAL RUNS
+# BLOCKS.<run> names children of the run's module that are laid out first,
+# each in a run of its own inside the parent's folder, and then placed in the
+# parent as hardened macros through the flow's BLOCKS variable. A child takes
+# the PARAMS of the parent run and its own flow variables from
+# FLOW.<run>.<child>, and it must pass the same routed checks as the parent.
+# A child's parameters must be the defaults that the parent instantiates.
+BLOCKS.small.snr_tvt.hier := snr_tvt_scan
+
+# The overlap scan has 6,324 port bits, and 18% still leaves an edge long
+# enough for them on four layers.
+FLOW.small.snr_tvt.hier.snr_tvt_scan := CORE_UTILIZATION=18
+
+block_flow = cd $(call run_dir,$(1),pnr) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
+  make -f "$$FLOW_HOME/Makefile" DESIGN_CONFIG=$(call run_dir,$(1),pnr)/src/syn/config.mk \
+  SNR_TREE=$(call run_dir,$(1),pnr)/src SNR_BUILD=$(call run_build,$(1)) \
+  SNR_TOP=$(2) SNR_PARENT=$(call run_top,$(1)) SNR_PARAMS="$(PARAMS.$(1))" \
+  NUM_CORES=$(SYN_CORES) $(FLOW.$(1).$(2))
 
 # Fails unless the summary holds every named line and none says fail.
 summary_check = awk -v need="$(2)" 'BEGIN { n = split(need, k, " "); for (i = 1; i <= n; i++) want[k[i]] = 1 } \
@@ -328,17 +349,31 @@ synth-%:
 	@awk '$$1 == "setup_wns_ps" && $$2 < 0 { exit 1 }' $(call run_out,$*,synth,reports)/snr_synth_summary.txt || \
 	  { echo "synth-$*: negative setup slack at WC" >&2; exit 1; }
 
+signoff_lines = unrouted_nets router_drc setup_wns_WC setup_tns_WC hold_wns_WC hold_tns_WC \
+  setup_wns_BC setup_tns_BC hold_wns_BC hold_tns_BC cells
+
+# One child of a hierarchical run: layout, routed checks, abstract. A failed
+# check stops the run before the parent starts.
+define block_layout
+$(call block_flow,$(1),$(2)) finish generate_abstract > $(call run_dir,$(1),pnr)/flow_$(2).log 2>&1 || \
+  { tail -n 30 $(call run_dir,$(1),pnr)/flow_$(2).log; exit 1; }
+$(call block_flow,$(1),$(2)) run RUN_SCRIPT=$(call run_dir,$(1),pnr)/src/syn/signoff.tcl \
+  > $(call run_dir,$(1),pnr)/signoff_$(2).log 2>&1
+@echo "$(2):" && cat $(call block_out,$(1),$(2),reports)/snr_signoff.txt
+@$(call summary_check,$(call block_out,$(1),$(2),reports)/snr_signoff.txt,$(signoff_lines))
+
+endef
+
 pnr-%:
 	$(flow_home_check)
 	$(call snapshot,$*,pnr)
+	$(foreach block,$(BLOCKS.$*),$(call block_layout,$*,$(block)))
 	$(call flow,$*,pnr) finish > $(call run_dir,$*,pnr)/flow.log 2>&1 || \
 	  { tail -n 30 $(call run_dir,$*,pnr)/flow.log; exit 1; }
 	$(call flow,$*,pnr) run RUN_SCRIPT=$(call run_dir,$*,pnr)/src/syn/signoff.tcl \
 	  > $(call run_dir,$*,pnr)/signoff.log 2>&1
 	@cat $(call run_out,$*,pnr,reports)/snr_signoff.txt
-	@$(call summary_check,$(call run_out,$*,pnr,reports)/snr_signoff.txt,\
-	  unrouted_nets router_drc setup_wns_WC setup_tns_WC hold_wns_WC hold_tns_WC \
-	  setup_wns_BC setup_tns_BC hold_wns_BC hold_tns_BC cells)
+	@$(call summary_check,$(call run_out,$*,pnr,reports)/snr_signoff.txt,$(signoff_lines))
 
 # GATE-LEVEL CHECKS
 # Both take the small build's synthesized netlist, which keeps the shared

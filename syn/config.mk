@@ -23,6 +23,26 @@ export PLATFORM        = asap7
 export DESIGN_NAME     = $(SNR_TOP)
 export DESIGN_NICKNAME = snr_$(SNR_BUILD)_$(SNR_TOP)
 
+# HIERARCHICAL RUNS
+# A parent run names the children it places as hardened macros in
+# SNR_BLOCKS, which becomes the flow's BLOCKS. Each child is laid out first in
+# the parent's folder with SNR_PARENT set, under the nickname that BLOCKS
+# looks for. A child routes up to M5 only and takes the platform's block
+# power grid with its pins on M5, so the parent's M6 stripes and wires pass
+# over it. Its signal pins use M2 to M5, twice the layers of a leaf run, so
+# a child with thousands of port bits needs a smaller die.
+SNR_BLOCKS ?=
+SNR_PARENT ?=
+ifeq ($(SNR_PARENT),)
+  export BLOCKS = $(SNR_BLOCKS)
+else
+  export DESIGN_NICKNAME   = snr_$(SNR_BUILD)_$(SNR_PARENT)_$(SNR_TOP)
+  export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+  export MAX_ROUTING_LAYER = M5
+  export IO_PLACER_H       = M2 M4
+  export IO_PLACER_V       = M3 M5
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_FILES      = $(addprefix $(SNR_TREE)/rtl/,$(SNR_SOURCES))
 export VERILOG_DEFINES    = -DSNR_ASAP7 -DSYNTHESIS
@@ -53,10 +73,22 @@ export CORNER          = WC
 export CORNERS         = WC BC
 SNR_MACROS = fakeram7_256x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 
+SNR_MACRO_LIBS = $(foreach m,$(SNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# The flow's abstract step writes one model of a block per corner
+# (<block>_WC.lib), and the corner lists take them by name. BLOCKS would add
+# a typical model (<block>_typ.lib) to ADDITIONAL_LIBS, which the abstract
+# step does not write under CORNERS, and synthesis would then blackbox the
+# child from it with the child's parameters, which yosys rejects. The
+# override keeps the block models out of ADDITIONAL_LIBS, and
+# syn/share_modules.tcl empties the child module instead.
+snr_block_libs = $(foreach b,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(b)/$(FLOW_VARIANT)/$(b)_$(1).lib)
+
 export ADDITIONAL_LEFS = $(foreach m,$(SNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(SNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+override ADDITIONAL_LIBS = $(SNR_MACRO_LIBS)
+export ADDITIONAL_LIBS
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(SNR_MACRO_LIBS) $(call snr_block_libs,WC)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(SNR_MACRO_LIBS) $(call snr_block_libs,BC)
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT

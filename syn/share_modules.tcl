@@ -70,3 +70,20 @@ foreach module [module_list] {
   }
 }
 hierarchy -check -top $::env(DESIGN_NAME)
+
+# HARDENED CHILDREN
+# A child named in BLOCKS was laid out on its own and is placed as a macro,
+# so its module is emptied and the netlist instantiates the macro by name.
+# It must come out of the merge as one module under its source name. The
+# flow's hierarchy pass needs a gate cost for every black box, and one gate
+# keeps the child's size out of that decision.
+if { [info exists ::env(BLOCKS)] } {
+  foreach block $::env(BLOCKS) {
+    if { [lsearch -exact [module_list] $block] < 0 } {
+      error "share_modules: block $block is not one module of $::env(DESIGN_NAME)"
+    }
+    blackbox =$block
+    setattr -mod -set gate_cost_equivalent 1 =$block
+  }
+  hierarchy -check -top $::env(DESIGN_NAME)
+}
