@@ -230,7 +230,7 @@ PNR_RUNS ?= \
   small.snr_opt_lane \
   small.snr_vec_lane \
   small.snr_dma \
-  small.snr_tvt \
+  small.snr_tvt.hier \
   small.snr_cp \
   small.snr_spad.s16k \
   small.snr_opt \

@@ -323,7 +323,8 @@ run                            size                 modules inside
 ``small.snr_vec_lane``                              ``snr_vec_lane``, ``snr_vec_mul``,
                                                     ``snr_vec_tidx``, ``snr_ram_sp``
 ``small.snr_dma``                                   the whole DMA
-``small.snr_tvt``                                   the whole version table
+``small.snr_tvt.hier``                              ``snr_tvt``, with ``snr_tvt_scan`` as a
+                                                    macro (see Hierarchical runs)
 ``small.snr_cp``                                    the whole command processor
 ``small.snr_spad.s16k``        SPAD_BYTES = 16 KiB  the whole scratchpad
 ``small.snr_opt``                                   the whole optimizer
@@ -332,7 +333,8 @@ run                            size                 modules inside
 
 The top module ``snr_npu_top`` itself (about 2,700 cells of glue between the
 units) lies in no run. The parents at the end of the list are each over
-40,000 cells, most of them far over, and none of them was started.
+40,000 cells, most of them far over, and none of them was started whole.
+Hierarchical runs (below) lay out a parent with its children as macros.
 
 Each routed run must reach every net routed, no router DRC violation and no
 negative setup or hold slack at WC and BC. The runs that finished are below.
@@ -381,6 +383,115 @@ the table shows. The overlap scan, the register file and the sequencer were
 still running or queued when this release was cut, and their results are
 not recorded. The GEMM, vector, optimizer, scratchpad and DMA data-path runs were
 left for the RTL that is being changed in those units.
+
+Hierarchical runs
+~~~~~~~~~~~~~~~~~
+
+A parent over 40,000 cells can also be laid out with its large children
+hardened first and placed in it as macros. This is the flow's own
+hierarchical method (its ``BLOCKS`` variable). ``BLOCKS.<run>`` in the
+Makefile names the children of a run, and ``make pnr-<run>`` then works in
+three steps:
+
+#. Each child is laid out through ``finish`` in the parent's folder, under
+   the nickname that ``BLOCKS`` looks for
+   (``snr_small_snr_tvt_snr_tvt_scan``).
+#. ``syn/signoff.tcl`` checks the child as it checks any other run, and a
+   failed or missing line stops the run. The flow's ``generate_abstract``
+   step then writes the child's LEF view and one Liberty model per corner
+   from the routed child.
+#. The parent is laid out with the children as macros and checked the same
+   way. Paths between the parent's logic and a child are timed through the
+   child's model at WC and BC.
+
+The parent's own logic and every child therefore lie in routed runs of their
+own. Both use the one configuration and SDC, and ``SNR_PARENT``, which the
+Makefile sets for a child, tells them apart:
+
+================  =========================================  ===========================
+setting           child                                      parent
+================  =========================================  ===========================
+flow nickname     ``snr_<build>_<parent>_<child>``           ``snr_<build>_<module>``
+power grid        platform block grid: M4 and M5 ring, M5    platform grid for
+                  stripes and pins                           ``BLOCKS``: adds M6 stripes
+                                                             and joins each macro's M5
+                                                             pins
+routing layers    M2 to M5                                   M2 to M7
+signal pins       M2 and M4 on the sides, M3 and M5 at the   M4 and M5
+                  top and bottom
+flow variables    ``FLOW.<run>.<child>``                     ``FLOW.<run>``
+parameters        the build's, then ``PARAMS.<run>``, then   the build's, then
+                  the child's own defaults                   ``PARAMS.<run>``
+================  =========================================  ===========================
+
+Two parts of the flow's method need a workaround with this configuration:
+
+* Under ``CORNERS`` the abstract step writes ``<child>_WC.lib`` and
+  ``<child>_BC.lib``, while ``BLOCKS`` adds ``<child>_typ.lib`` to
+  ``ADDITIONAL_LIBS``, and no step writes that file. The configuration names
+  the corner models in ``WC_LIB_FILES`` and ``BC_LIB_FILES`` itself and keeps
+  ``ADDITIONAL_LIBS`` to the RAM macros with an override.
+* Synthesis blackboxes every cell of ``ADDITIONAL_LIBS`` in ``read_slang``.
+  The blackboxed instance keeps every parameter of the child, its
+  localparams and, in this yosys-slang, the variable of its generate loop,
+  and the hierarchy check then stops on the Liberty cell, which has none
+  (``does not have a parameter named 'l'``). The parent therefore reads its
+  children as RTL, and ``syn/share_modules.tcl`` empties each child module
+  after the merge. The netlist instantiates the child under its module name,
+  which is the macro's name.
+
+A child is hardened as a top module, so the parent must instantiate it with
+its default parameters or with top-level parameters of the same name
+(``ARRAY``). A child that appears with two parameter sets, such as the
+command processor's two contexts, cannot be one macro, and
+``syn/share_modules.tcl`` stops such a run.
+
+The first hierarchical run is the version table with its overlap scan as the
+child (``small.snr_tvt.hier``). Synthesized alone (``make synth-small.snr_tvt``),
+the parent's own logic is 32,404 cells with 7,063 flops, and the scan
+20,223 cells with 955 flops. The scan takes the fields of all 64 table
+entries as ports, 6,324 port bits in all, and the length of edge they need
+sets the size of its die.
+
+* The first attempt placed the child's pins on M4 and M5 at the 6% core
+  utilization of its leaf run, which gave a die of 189 x 189 um. Placement,
+  CTS (no hold violation) and global routing (15% of the routing resources
+  used, no overflow) passed in 36 minutes. Detailed routing with two threads
+  grew to 13.8 GB at 20% of its first pass, and we stopped it at 16.4 GB,
+  when the memory left on the machine fell under 2 GB.
+* The second attempt puts the child's pins on M2 to M5, as the table above
+  gives, at 18% utilization (``FLOW.small.snr_tvt.hier.snr_tvt_scan``),
+  which gives a die of 108 x 108 um. Pin placement, placement, CTS (no hold
+  violation) and global routing (38% of M2 used, no overflow) passed in
+  50 minutes. Detailed routing first stopped as it began, when other builds
+  left under 2 GB free, and was restarted from the global route. Its first
+  pass took 32 minutes with two threads, peaked at 8.7 GB and left 7,351
+  violations.
+* The parent's synthesis in this run passed with 33,124 cells and
+  5,003 um2, and its netlist instantiates the scan macro by name.
+
+We stopped the second attempt 55 minutes into detailed routing, at 70% of
+its second pass with 4,411 violations left and 9.7 GB in use, because other
+builds again left under 2 GB free. Neither the child nor the parent reached
+the routed checks, so ``small.snr_tvt.hier`` has no row in the results
+table, and the version table's own logic still lies in no routed run. No
+third attempt was made in this release. The child alone needs a machine
+with about 10 GB free for the whole of its detailed routing, and the parent's
+layout has not started.
+
+No other parent was started hierarchically. Synthesized alone
+(``make synth-small.snr_dma`` and ``make synth-small.snr_cp``), the DMA has
+2,451 cells outside its operation front end (14,325), read engine (19,591)
+and write engine (27,739). The command processor has 5,655 cells at its own
+level beside its sequencer (21,504), its two program contexts (31,611
+together) and smaller parts. Its contexts and job units differ by class
+parameter, so they cannot be one macro each and would stay in the parent.
+Every one of these children is about the size of the overlap scan or
+larger, and the top level would need all eight units as macros, the vector
+unit and the optimizer among them. A hierarchical run lays out its
+children one after another and then the parent, so on this machine its cost
+is the sum of those layouts, each of them near the limit of what detailed
+routing can hold in memory beside other builds.
 
 Gate-level checks
 -----------------
@@ -438,3 +549,5 @@ What was not run
   top-level unit or of the top. The table above lists what finished.
 * ``make gate-test`` (see above), and so ``make gate`` as a whole.
 * Hold and the routed checks of the large build, which has no layout run.
+* The hierarchical run of the version table to its end, and any other
+  hierarchical run (see Hierarchical runs).

@@ -199,6 +199,11 @@ build's parameters or at the reduced sizes given in
 - Layout: 12 of the 49 runs of `PNR_RUNS` pass. `small.snr_dma_rd` ran out
   of memory in detailed routing, and the whole units, the GEMM at ARRAY = 2
   and the top-level glue were not laid out.
+- The version table's hierarchical layout (`small.snr_tvt.hier`, with its
+  overlap scan placed as a macro) stopped twice in the scan's detailed
+  routing, for memory on the shared build machine. The flow's hierarchical
+  method ran through the child's placement and global routing and the
+  parent's synthesis, and no parent has been routed with it yet.
 - The gate-level top-level test (`make gate-test`) has not run. Its
   Verilator build of the small netlist was killed for memory at 7.5 GB
   beside layouts, and a second, module-by-module build reached 16 GB and
