@@ -9,17 +9,25 @@ module fakeram7_256x256 (
     output reg [255:0] rd_out
 );
 
-  reg [255:0] mem[0:255];
+  reg     [255:0] mem  [0:255];
+  integer         word;
 
-  // A write leaves the read data as it was, like the flop array of the
-  // RAM wrapper.
+  // An unknown enable, or an unknown address of an enabled access, spoils
+  // every word. The read data is X except in the cycle after a read, because
+  // the RAM wrapper must hold it itself.
   always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
+    if ((ce_in === 1'bx) || (ce_in && ((we_in === 1'bx) || (^addr_in === 1'bx)))) begin
+      for (word = 0; word < 256; word = word + 1) begin
+        mem[word] <= {256{1'bx}};
       end
+      rd_out <= {256{1'bx}};
+    end else if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+      rd_out <= {256{1'bx}};
+    end else if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {256{1'bx}};
     end
   end
 

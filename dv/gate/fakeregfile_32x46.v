@@ -1,31 +1,31 @@
-// Behavioural model of the ASAP7 fakeregfile_32x46 register file, one read and one write port.
+// Model of the ASAP7 fakeregfile_32x46 register file.
 `timescale 1ns / 1ps
 module fakeregfile_32x46 (
-    input             rclk,
-    input             ren_in,
-    input      [ 4:0] raddr_in,
-    output reg [45:0] rdata_out,
-    input             wclk,
-    input             wen_in,
-    input      [ 4:0] waddr_in,
-    input      [45:0] wdata_in,
-    input      [45:0] wmask_in
+    input         rclk,
+    input         ren_in,
+    input  [ 4:0] raddr_in,
+    output [45:0] rdata_out,
+    input         wclk,
+    input         wen_in,
+    input  [ 4:0] waddr_in,
+    input  [45:0] wdata_in,
+    input  [45:0] wmask_in
 );
 
-  reg [45:0] mem[0:31];
-
-  // Enables are active high and the mask selects the bits to write. The
-  // read data holds between reads, like the flop array of the RAM wrapper.
-  always @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
-    end
-  end
-
-  always @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
+  fakeregfile_model #(
+      .WORDS (32),
+      .BITS  (46),
+      .ADDR_W(5)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule
