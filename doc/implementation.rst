@@ -128,138 +128,123 @@ timed in the routed check.
 Synthesis
 ---------
 
-Both builds were synthesized from the tree as it stood before the register slices on the scratchpad request
-ports and the area work on the GEMM, vector unit and optimizer.
+Both builds were synthesized from the tree of this release, each from a
+clean folder:
 
 ==========  ==========  =======  ======  ============  ========  ========  =======
 run         cells       flops    macros  area (um2)    WNS (ps)  TNS (ps)  failing
 ==========  ==========  =======  ======  ============  ========  ========  =======
-``small``   1,299,208   155,325  42      290,022       +577.9    0         0
-``large``   4,931,007   493,515  290     1,453,882     +707.9    0         0
+``small``   1,270,030   150,204  49      284,570       +1,251.7  0         0
+``large``   4,996,503   464,434  308     1,455,049     +916.7    0         0
 ==========  ==========  =======  ======  ============  ========  ========  =======
 
 Slack is at WC with ideal clocks and no wire load, before any buffering.
-Area counts the macros (2,793 um2 each). Both rows come from
-``make synth-small`` and ``make synth-large``. Flow synthesis took 30 minutes
-for the small build (it took 79 minutes before the modules were shared) and
-43 minutes for the large one, 20 of them in ABC. Timing took 5 minutes
-(4.7 GB) for the small build and 10 minutes for the large one.
+Area counts the macros. The rows come from ``make synth-small`` and
+``make synth-large``. The small build has 42 ``fakeram7_256x256`` and 7
+``fakeregfile_32x46``, and the large one 290 ``fakeram7_256x256`` and 18
+``fakeregfile_64x64``. On a machine shared with layouts and other builds,
+flow synthesis took 59 minutes for the small build (16 of them in ABC, with
+1.7 GB at most) and 32 minutes for the large one (2.3 GB at most), and
+timing took 6 and 5 minutes (3.7 GB for the large build).
 
-``make synth-small`` ran again on the tree of this release, with the
-scratchpad request slices, the response fence and the area work in the
-GEMM, vector unit and optimizer:
+Earlier runs, for comparison:
 
-==============  ==========  =======  ======  ============  ========  ========  =======
-run             cells       flops    macros  area (um2)    WNS (ps)  TNS (ps)  failing
-==============  ==========  =======  ======  ============  ========  ========  =======
-``small``       1,269,725   150,211  49      284,552       +1,251.7  0         0
-==============  ==========  =======  ======  ============  ========  ========  =======
+=======================================  ==========  =======  ========
+run                                      cells       flops    WNS (ps)
+=======================================  ==========  =======  ========
+``small``, before the request slices     1,299,208   155,325  +577.9
+``small``, after the slices              1,269,725   150,211  +1,251.7
+``large``, before the request slices     4,931,007   493,515  +707.9
+=======================================  ==========  =======  ========
 
-The macros are 42 ``fakeram7_256x256`` and 7 ``fakeregfile_32x46``. The run
-itself reported 42, because ``syn/synth_timing.tcl`` then counted only the
-``fakeram`` macros. The script now counts both kinds.
-
-The worst paths no longer cross the scratchpad. They now run inside the
-command processor, from the training op FIFO's read pointer to the
-sequencer's op registers (+1,251.7 ps), from ``m_axi_arready`` into the DMA
-control's address register (+1,275.0 ps), and from the optimizer's line
-queues into the first stage of its lane multipliers (+1,319.7 ps). The units
-that changed compare as follows (small build, before and after):
-
-========================  ===================  ===================
-unit                      cells                flops
-========================  ===================  ===================
-``u_gemm/u_array``        268,782 to 250,083   26,700 to 17,977
-``u_gemm/u_stager``       46,066 to 48,607     7,425 to 7,740
-``u_opt``                 224,354 to 192,344   21,987 to 16,687
-``u_vec``                 337,283 to 350,933   39,092 to 41,525
-``u_spad``                220,536 to 215,032   29,558 to 34,596
-``u_dma``                 61,456 to 62,027     9,579 to 9,980
-``u_fence`` (new)         722                  722
-========================  ===================  ===================
-
-The array lost a third of its flops to the register-file skid buffer, and
-the optimizer a quarter to its direct result slots. The vector unit grew by
-its four per-row scalar slots and deeper read queue, and the scratchpad's
-write-data cut was outweighed by the request slices. The large build was not
-synthesized again.
+The small figures repeat those of the run after the slices except in two
+units. ``u_dma`` went from 62,027 to 62,444 cells and from 9,980 to 9,973
+flops, which is the merged write queue of ``snr_dma_rd`` committed after
+that run. ``u_gemm/u_array`` went from 250,083 to 249,971 cells with the
+same 17,977 flops, and we did not find why, because the history shows no
+change to the GEMM sources between the runs. Every other unit has the same
+cells and flops, and the three worst paths have the same slack within
+0.1 ps.
 
 The large build linked flat needs about 17 GB in OpenSTA, going by the
-small build's 4.7 GB for 1.3 million cells. We stopped the flow's own
-database load at 5.6 GB after one minute, still growing, and OpenSTA alone
-at 7.8 GB after one minute. Neither fits beside other work on the shared
-23 GB build machine. ``make synth-large`` therefore times the PE,
-requantizer, column accumulator, vector lane and bank controller alone
-(``SYNTH_MODELS.large``), writes a Liberty model of each, and times the top
-level with those models in place of the 1,024 + 32 + 32 + 16 + 16
+small build's 4.7 GB for 1.3 million cells, which does not fit beside other
+work on the shared 23 GB build machine. ``make synth-large`` therefore times
+the PE, requantizer, column accumulator, vector lane and bank controller
+alone (``SYNTH_MODELS.large``), writes a Liberty model of each, and times
+the top level with those models in place of the 1,024 + 32 + 32 + 16 + 16
 instances. The WNS above is the worse of the top level and the modules'
 own register-to-register paths:
 
 ===================  =======  ======  ====================
 module (large)       cells    flops   internal WNS (ps)
 ===================  =======  ======  ====================
-``snr_pe``           2,247    135     +1,624.7
-``snr_requant``      7,264    411     +1,909.2
-``snr_gemm_acc``     5,910    1,537   +2,472.4
-``snr_vec_lane``     48,978   4,673   +1,658.2
-``snr_spad_bank``    19,566   1,661   +2,239.8
+``snr_pe``           2,430    138     +1,921.7
+``snr_requant``      7,978    417     +1,884.4
+``snr_gemm_acc``     6,051    1,538   +2,373.2
+``snr_vec_lane``     48,857   4,673   +1,626.0
+``snr_spad_bank``    17,185   1,661   +2,239.8
 ===================  =======  ======  ====================
 
 Cells and flops per unit, with generate indices folded (``g_lane[*]`` counts
-every lane), are listed below. They replace the table of the earlier small
-run, which counted the scratchpad at 193,000 cells and the other units within
-2% of these figures.
+every lane):
 
 ========================  =========  =======  =========  =======
 unit                      small               large
 ------------------------  ------------------  ------------------
 \                         cells      flops    cells      flops
 ========================  =========  =======  =========  =======
-``u_vec``                 337,283    39,092   957,261    100,958
-``u_vec/g_lane[*]``       196,476    18,692   783,648    74,784
-``u_gemm/u_array``        268,782    26,700   2,977,349  273,738
-``u_gemm/u_stager``       46,066     7,425    205,325    36,615
+``u_vec``                 350,933    41,525   969,198    103,393
+``u_vec/g_lane[*]``       195,532    18,692   781,712    74,784
+``u_gemm/u_array``        249,971    17,977   3,062,262  241,101
+``u_gemm/u_stager``       48,607     7,740    207,757    36,882
 ``u_gemm/u_ctl``          14,302     1,174    13,366     1,158
-``u_opt``                 224,354    21,987   224,271    21,987
-``u_opt/g_lane[*]``       150,988    8,448    150,988    8,448
-``u_spad``                220,536    29,558   366,750    29,670
-``u_spad/g_bank[*]``      166,896    26,480   313,056    26,592
-``u_cp``                  71,134     11,790   70,752     11,790
-``u_dma``                 61,456     9,579    60,775     9,579
+``u_opt``                 192,344    16,687   192,134    16,687
+``u_opt/g_lane[*]``       135,228    6,492    134,800    6,492
+``u_spad``                215,032    34,596   352,445    34,708
+``u_spad/g_bank[*]``      137,968    26,480   274,960    26,592
+``u_cp``                  70,651     11,790   70,718     11,790
+``u_dma``                 62,444     9,973    62,883     9,973
 ``u_tvt``                 52,601     8,018    52,601     8,018
-top level                 2,694      2        2,557      2
+``u_fence``               722        722      722        722
+top level                 12,421     0        12,415     0
 ========================  =========  =======  =========  =======
+
+Against the large run before the slices, the array lost 32,637 flops to the
+register-file skid and the direct enables but gained 85,000 cells, the
+optimizer lost 32,000 cells, and the bank controllers lost 38,000 cells.
 
 The worst setup paths at WC, one per pair of start and end signals:
 
 ==========  =====================================================================
 slack (ps)  small build
 ==========  =====================================================================
-+577.9      ``u_opt/rd_operand_q`` to ``u_opt/rd_group_q``
-+922.5      ``u_opt/rd_operand_q`` to ``u_gemm.u_stager/u_walk_a.kbyte_q``
-+1,049.7    ``u_opt/rd_operand_q`` to ``u_vec.u_rd/u_walk.chunk``
-+1,057.7    ``u_opt/rd_operand_q`` to ``u_gemm.u_stager/u_walk_b.tn_q``
-+1,059.5    ``u_opt/rd_operand_q`` to ``u_gemm.u_stager/u_walk_a.tm_q``
++1,251.7    ``u_cp/g_class[0].u_ctx/u_op_fifo.rd_ptr_q`` to ``u_cp/u_seq/g_slot[*].train_op_q``
++1,251.8    ``u_cp/g_class[0].u_ctx/u_op_fifo.rd_ptr_q`` to ``u_cp/u_seq/seq_op``
++1,274.9    ``m_axi_arready`` to ``u_dma.u_ctl.addr_q``
++1,319.7    ``u_opt/g_read[0].u_line_fifo.rd_ptr_q`` to ``u_opt/g_lane[*].u_lane/u_mul_gscale/hh_s1_q``
 ==========  =====================================================================
 
 ==========  =====================================================================
 slack (ps)  large build
 ==========  =====================================================================
-+707.9      ``u_opt/op_line_q`` to ``u_opt/rd_group_q``
-+726.3      ``u_opt/op_line_q`` to ``u_gemm.u_stager/u_walk_b.kstep_q``
-+789.9      ``u_opt/op_line_q`` to ``u_gemm.u_stager/u_walk_b.kbyte_q``
-+824.5      ``u_opt/op_line_q`` to ``u_vec.u_rd/u_walk.chunk``
-+824.8      ``u_opt/op_line_q`` to ``u_gemm.u_stager/u_walk_a.kbyte_q``
++916.7      ``u_gemm.u_ctl/ctl_cfg`` to ``u_gemm.u_array/g_col[*].u_requant`` (``m0``)
 ==========  =====================================================================
 
-In both builds the worst paths start at the optimizer's read operand and
-cross the scratchpad arbiter combinationally: the read line address is
-added, hashed to a bank in ``u_spad`` and arbitrated, and the resulting ready
-comes back to the optimizer's ``rd_group_q`` and to the address walkers of
-the stager and the vector unit, which advance on their own ready. These
-paths run between units that are far apart in a layout. The register slice
-now on every scratchpad request port (``snr_spad_slice``) cuts them, and it
-was not in these runs.
+The small build's worst paths run inside the command processor, from the
+training op FIFO's read pointer to the sequencer's op registers, from
+``m_axi_arready`` into the DMA control's address register, and from the
+optimizer's line queues into the first stage of its lane multipliers. In
+the large build the ten worst pairs are one path to ten columns: a bit of
+the GEMM configuration register drives an ``INVx1`` that fans out to the
+``m0`` input of all 32 requantizer models (916 ps), and the model's own
+setup from ``m0`` to its first register takes 1,166 ps. The fanout is unbuffered
+before placement. The run's report lists only these ten pairs, so the large
+build's next worst paths are not known from it.
+
+Before the register slice on every scratchpad request port
+(``snr_spad_slice``), the worst paths of both builds started at the
+optimizer's read operand and crossed the scratchpad arbiter
+combinationally, with +577.9 ps (small) and +707.9 ps (large).
 
 Layout
 ------
@@ -424,16 +409,12 @@ coverage and CI runs could go on. It needs the machine to itself.
 What was not run
 ----------------
 
-* The first ``make synth-small`` ran end to end with the flow's database
-  for timing. We then moved the timing to OpenSTA and ran the target's new
-  timing commands on the same netlist, which gave the same cell count and
-  slack. The second ``make synth-small``, on the tree of this release, ran
-  end to end from a clean folder.
-* ``make synth-large`` ran its synthesis, and we stopped its database load
-  for memory. The models and the top-level timing ran with the target's
-  current commands on that netlist. The target was not run again from a
-  clean folder, and the large build has not been timed flat.
-* ``make synth`` and ``make pnr`` as whole targets.
+* ``make synth-small`` and ``make synth-large`` ran end to end from clean
+  folders on the tree of this release. ``make synth``, which runs both, was
+  not run as one target.
+* The large build has not been timed flat, only with the five modules as
+  Liberty models (see Synthesis).
+* ``make pnr`` as a whole target.
 * Most layout runs of ``PNR_RUNS``, every parent run, and so no layout of a
   top-level unit or of the top. The table above lists what finished.
 * ``make gate-test`` (see above), and so ``make gate`` as a whole.

@@ -139,16 +139,17 @@ mutants, formal and coverage.
 | RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.9% lines, 99.0% branches, 123 of 123 cover statements hit | `make coverage` |
 | mutants | every one caught, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 18 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
-| small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,251.7 ps, 1,269,725 cells, 150,211 flops (+577.9 ps before the scratchpad request slices) | `make synth-small` |
-| large build, synthesis at WC, whole | no negative slack at 3,125 ps | +707.9 ps, 4,931,007 cells, 493,515 flops (RTL before the slices) | `make synth-large` |
+| small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,251.7 ps, 1,270,030 cells, 150,204 flops (+577.9 ps before the scratchpad request slices) | `make synth-small` |
+| large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +916.7 ps, 4,996,503 cells, 464,434 flops (+707.9 ps before the scratchpad request slices) | `make synth-large` |
 | gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after | `make gate-reset` |
 | modules routed at WC and BC | every net routed, no DRC, no negative slack | 12 of 49 runs pass, worst setup +44.1 ps (DMA address generator) | `make pnr-<run>` |
 
-The large-build synthesis ran on the RTL before the scratchpad request
-slices and the area work, and its worst paths crossed the scratchpad
-arbiter as the small build's did before the slices. With the slices, the
-small build's worst paths run inside the command processor, the DMA and the
-optimizer, with 1.25 ns to spare before placement.
+Before the scratchpad request slices, the worst paths of both builds
+crossed the scratchpad arbiter. With the slices, the small build's worst
+paths run inside the command processor, the DMA and the optimizer, with
+1.25 ns to spare before placement, and the large build's worst path is an
+unbuffered fanout from the GEMM configuration register to the 32
+requantizers, with 0.92 ns to spare.
 
 The step figures come from the step test's own statistics samples. The
 DMA bandwidth, vector and optimizer rates are in `doc/dma.rst`,
@@ -184,10 +185,10 @@ build's parameters or at the reduced sizes given in
 - A stop reaches the vector unit only at a boundary of four rows, and a
   stopped DMA store can run one burst longer than before, because a queued
   burst that continues a line after a 4 KB split is sent whole.
-- The large build was synthesized on the RTL before the scratchpad request
-  slices and the area work, and not again since. It was timed with the PE,
-  requantizer, column accumulator, vector lane and bank controller as
-  Liberty models, because OpenSTA needs about 17 GB to link it flat.
+- The large build is timed with the PE, requantizer, column accumulator,
+  vector lane and bank controller as Liberty models, because OpenSTA needs
+  about 17 GB to link it flat. It has never been timed flat, and its timing
+  report names only the ten worst paths, all from one configuration bit.
 - Flop arrays over 4,096 bits remain in the vector unit's read response
   queue (4,608 bits at the new read latency), the large build's two GEMM
   operand FIFOs (16 x 513 bits each) and its 32 x 32 x 16 corner-turn
