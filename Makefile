@@ -345,14 +345,20 @@ pnr-%:
 # modules of syn/share_modules.tcl as hierarchy.
 #
 # The reset check starts the netlist from X in Icarus with the platform's
-# cell models and the project's own model of the RAM macro.
+# cell models and the project's own models of the RAM macros.
 #
-# The top-level test builds the C++ harness of dv/tb around a simulation
-# netlist, in which yosys has replaced every cell by the logic of its Liberty
-# function, and runs GATE_TEST against the reference model. The sources are
-# those of the dv/tb build with the netlist in place of the RTL.
+# The top-level test builds the C++ harness of dv/tb around the same netlist
+# and runs GATE_TEST against the reference model. Verilator cannot read the
+# platform's cell models, which are UDPs, so yosys writes a model of every
+# cell from its Liberty function. Every design module below the top is a
+# hierarchical block, verilated and compiled on its own, because Verilator
+# elaborating the netlist in one piece needs well over 16 GB. The netlist is
+# split into one file per module and found through -y, so a block's
+# Verilator reads only its own modules. The plan step still reads the whole
+# netlist (about 8 GB), and it runs alone before any block is built.
 GATE_DIR     := $(SYN_DIR)/gate
 GATE_TEST    ?= e2e_train_infer
+GATE_BUILD_JOBS ?= 2
 GATE_NETLIST  = $(call run_out,small,synth,results)/1_2_yosys.v
 GATE_CELLS    = $$(ls "$$FLOW_HOME"/platforms/asap7/verilog/stdcell/*RVT*.v) \
   "$$FLOW_HOME"/platforms/asap7/verilog/stdcell/empty.v
@@ -360,17 +366,21 @@ GATE_LIB_DIR  = $$FLOW_HOME/platforms/asap7/lib/NLDM
 GATE_LIBS     = $(addprefix $(GATE_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
-GATE_MACRO_LIBS = $(addprefix $(GATE_LIB_DIR)/,fakeram7_256x256.lib fakeregfile_64x64.lib \
-  fakeregfile_128x64.lib fakeregfile_32x46.lib)
-GATE_SIM      = $(GATE_DIR)/snr_npu_top_sim.v
+GATE_CELL_MODELS  = $(ROOT)/$(GATE_DIR)/asap7_cells.v
+GATE_MACRO_MODELS = dv/gate/fakeram7_256x256.v $(wildcard dv/gate/fakeregfile_*.v)
+GATE_MODULES  = $(ROOT)/$(GATE_DIR)/modules
+GATE_OBJ      = $(ROOT)/$(GATE_DIR)/obj
 
 gate_param    = $(shell sed -n 's/^-G$(1)=//p' rtl/snr_npu_small.f)
 GATE_TB_SRCS := $(abspath $(filter-out %/selftest.cpp,$(wildcard dv/tb/*.cpp)) \
   $(filter-out %_test.cpp %test_%.cpp %main.cpp,$(wildcard dv/model/*.cpp)) \
   $(addprefix dv/step/,step_case.cpp step_builder.cpp step_program.cpp))
-GATE_CFLAGS  := -O2 -std=c++17 -I$(ROOT)/dv/tb -I$(ROOT)/sw -I$(ROOT)/dv/model -I$(ROOT)/dv/step \
+GATE_CFLAGS  := -std=c++17 -I$(ROOT)/dv/tb -I$(ROOT)/sw -I$(ROOT)/dv/model -I$(ROOT)/dv/step \
   -DSNR_TB_ARRAY=$(call gate_param,ARRAY) -DSNR_TB_SPAD_BYTES=$(call gate_param,SPAD_BYTES) \
   -DSNR_TB_VEC_LANES=$(call gate_param,VEC_LANES)
+GATE_VERILATOR_FLAGS := --cc --exe --hierarchical --x-assign unique --x-initial unique -O2 \
+  -Wno-fatal -Wno-lint -Wno-style --output-split 20000 --output-split-cfuncs 2000
+GATE_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 .PHONY: gate-netlist gate-reset gate-test
 gate: gate-reset gate-test
@@ -382,25 +392,29 @@ gate-netlist:
 gate-reset: gate-netlist
 	mkdir -p $(GATE_DIR)
 	$(IVERILOG) -g2012 -gno-specify -o $(GATE_DIR)/snr_gate.vvp -s snr_gate_tb \
-	  dv/gate/snr_gate_tb.v dv/gate/fakeram7_256x256.v dv/gate/fakeregfile_*.v $(GATE_NETLIST) $(GATE_CELLS) \
+	  dv/gate/snr_gate_tb.v $(GATE_MACRO_MODELS) $(GATE_NETLIST) $(GATE_CELLS) \
 	  > $(GATE_DIR)/compile.log 2>&1 || { tail -n 30 $(GATE_DIR)/compile.log; exit 1; }
 	$(VVP) -n $(GATE_DIR)/snr_gate.vvp | tee $(GATE_DIR)/run.log
 	@grep -q '^PASS' $(GATE_DIR)/run.log && ! grep -q '^FAIL' $(GATE_DIR)/run.log
 
-$(GATE_SIM): $(GATE_NETLIST) dv/gate/sim_netlist.tcl
+$(GATE_CELL_MODELS): dv/gate/sim_cells.tcl
 	mkdir -p $(GATE_DIR)
-	SNR_GATE_LIBS="$(GATE_LIBS)" SNR_GATE_MACRO_LIBS="$(GATE_MACRO_LIBS)" \
-	  SNR_GATE_NETLIST=$(GATE_NETLIST) SNR_GATE_TOP=$(TOP) SNR_GATE_OUT=$@ \
-	  $(YOSYS) -q -l $(GATE_DIR)/sim_netlist.log -c dv/gate/sim_netlist.tcl
+	SNR_GATE_LIBS="$(GATE_LIBS)" SNR_GATE_OUT=$@ $(YOSYS) -q -l $(GATE_DIR)/sim_cells.log -c dv/gate/sim_cells.tcl
 
-gate-test: gate-netlist
-	$(MAKE) --no-print-directory $(GATE_SIM)
-	$(VERILATOR) --cc --exe --build --x-assign unique --x-initial unique -O2 --build-jobs 2 \
-	  -Wno-fatal -Wno-lint -Wno-style --hierarchical --top-module $(TOP) dv/gate/snr_gate.vlt \
-	  $(GATE_SIM) dv/gate/fakeram7_256x256.v dv/gate/fakeregfile_*.v \
-	  -Mdir $(ROOT)/$(GATE_DIR)/obj -o snr_tb -CFLAGS "$(GATE_CFLAGS)" $(GATE_TB_SRCS) \
-	  > $(GATE_DIR)/build.log 2>&1 || { tail -n 30 $(GATE_DIR)/build.log; exit 1; }
-	set -o pipefail; $(GATE_DIR)/obj/snr_tb --test $(GATE_TEST) --seed 1 +verilator+rand+reset+2 \
+gate-test: gate-netlist $(GATE_CELL_MODELS)
+	rm -rf $(GATE_OBJ) $(GATE_MODULES)
+	mkdir -p $(GATE_MODULES)
+	awk -v dir=$(GATE_MODULES) '/^module /{ name = $$2; sub(/\(.*/, "", name); file = dir "/" name ".v" } \
+	  file != "" { print > file } /^endmodule/{ close(file); file = "" }' $(GATE_NETLIST)
+	{ echo '`verilator_config'; ls $(GATE_MODULES) | sed -n 's/^\(snr_.*\)\.v$$/hier_block -module "\1"/p' | \
+	  grep -v '"$(TOP)"'; } > $(GATE_DIR)/hier.vlt
+	$(VERILATOR) $(GATE_VERILATOR_FLAGS) --top-module $(TOP) $(ROOT)/$(GATE_DIR)/hier.vlt \
+	  $(GATE_MODULES)/$(TOP).v -y $(GATE_MODULES) +libext+.v $(GATE_CELL_MODELS) $(abspath $(GATE_MACRO_MODELS)) \
+	  -Mdir $(GATE_OBJ) -o snr_tb -CFLAGS "$(GATE_CFLAGS)" $(GATE_TB_SRCS) \
+	  > $(GATE_DIR)/verilate.log 2>&1 || { tail -n 30 $(GATE_DIR)/verilate.log; exit 1; }
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(GATE_OBJ) -f V$(TOP)_hier.mk -j $(GATE_BUILD_JOBS) \
+	  hier_build $(GATE_CXX_OPT) > $(GATE_DIR)/build.log 2>&1 || { tail -n 30 $(GATE_DIR)/build.log; exit 1; }
+	set -o pipefail; $(GATE_OBJ)/snr_tb --test $(GATE_TEST) --seed 1 +verilator+rand+reset+2 \
 	  +verilator+seed+1 | tee $(GATE_DIR)/test.log
 	@grep -q '^PASS $(GATE_TEST) ' $(GATE_DIR)/test.log
 

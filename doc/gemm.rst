@@ -482,7 +482,9 @@ build, with a sweep of K for INT32 output.
 The macro side of the RAM wrappers was run once by hand: the small unit
 testbench built with ``SNR_ASAP7`` defined and the macro models of
 ``dv/gate`` passed seeds 1 and 2 (169 ops each) with the same cycle counts.
-No make target repeats that run.
+No make target repeats that run with the GEMM, but ``dv/unit/ram`` in
+``make test`` runs ``snr_ram_1r1w`` alone on those models in the skid
+shapes of both builds.
 
 The flop enables are checked only through the results: every test above
 runs with them, but no test counts toggles, so an enable that is stuck on

@@ -375,36 +375,100 @@ keeps the shared modules as hierarchy, so one copy of ``snr_pe`` serves the
 64 instances.
 
 ``make gate-reset`` simulates the netlist in Icarus with the platform's RVT
-cell models and the project's own behavioural model of ``fakeram7_256x256``
-(``dv/gate``). Every register starts at X. The testbench holds ``rst_n`` low
-for 8 cycles with all AXI inputs idle, checks from the third cycle that
-every control output (the AXI valids and readies, ``irq``) is known and low,
-then releases reset and checks for 64 cycles that they stay known, with the
-valids and ``irq`` low.
+cell models and the project's own models of the RAM macros (``dv/gate``).
+Every register starts at X. The testbench holds ``rst_n`` low for 8 cycles
+with all AXI inputs idle, checks from the third cycle that every control
+output (the AXI valids and readies, ``irq``) is known and low, then releases
+reset and checks for 64 cycles that they stay known, with the valids and
+``irq`` low.
 
-``make gate-test`` builds the C++ harness of ``dv/tb`` around a simulation
-netlist and runs one top-level test against the reference model
-(``GATE_TEST``, by default ``e2e_train_infer``, which runs an inference job,
-a training step with GEMM, vector and optimizer ops and a commit, and a
-second inference job on the new version). Yosys writes the simulation
-netlist (``dv/gate/sim_netlist.tcl``): it reads the ASAP7 Liberty files,
-replaces every cell by the logic of its Liberty function and flattens the
-cells into the design modules that use them, keeping the design's own
-hierarchy. The RAM macro stays a black box for the project's model. Flops
+``make gate-test`` builds the C++ harness of ``dv/tb`` around the netlist
+and runs one top-level test against the reference model (``GATE_TEST``, by
+default ``e2e_train_infer``, which runs an inference job, a training step
+with GEMM, vector and optimizer ops and a commit, and a second inference job
+on the new version, 8,280 cycles on the RTL). Verilator cannot read the
+platform's cell models, which are timing-checked UDPs, so yosys writes a
+small module for every cell from its Liberty function
+(``dv/gate/sim_cells.tcl``), and Verilator inlines the cells itself. Flops
 start from random values, as in the RTL tests.
 
-``make gate-reset`` passed on the netlist of this release (the second
-``make synth-small`` above): all 11 control outputs were known and low
-through reset and known for the 64 cycles after it, with ``awready``,
-``wready`` and ``arready`` high. The compile of the hierarchical netlist
-took a few minutes.
+The Verilator build is arranged by memory, measured as follows:
 
-``make gate-test`` has not run. The Verilator build of the earlier
-simulation netlist (97 MB, from 6.5 GB of yosys) was killed by the kernel at
-7.5 GB when compiled in one piece, beside three layouts and other builds.
-A second build, unit by unit (``dv/gate/snr_gate.vlt``, ``--hierarchical``),
-reached about 16 GB in three compiler processes and was stopped so that the
-coverage and CI runs could go on. It needs the machine to itself.
+* The whole netlist elaborated in one Verilator process passed 4 GB within
+  20 seconds, still growing, and was stopped. Verilator keeps a copy of every variable for
+  every instance from its scope step on, so the cost follows the flat size
+  (1.27 million cells), not the shared one (about 650,000). The scratchpad
+  alone, with its 16 banks, took 3.1 GB in Verilator.
+* With every module below the top as a hierarchical block, the plan step
+  read the whole netlist (88 MB) and reached 7.8 GB. The block runs then
+  read the whole netlist again each, and with two at a time the build
+  reached 15.3 GB and was stopped.
+* ``make gate-test`` therefore splits the netlist into one file per module
+  and gives Verilator the folder with ``-y``, so a block run reads only its
+  own module and the stubs of the blocks inside it. Each module of the
+  netlist except the top is a hierarchical block (the list is made from the
+  netlist). The plan step runs alone, and the blocks are then verilated and
+  compiled ``GATE_BUILD_JOBS`` at a time (2 by default), with the C++ split
+  into small functions and compiled at ``-O1``.
+
+Run on a subtree first (``snr_opt`` with its lanes, multipliers and output
+stage as blocks), the plan step took 1.0 GB and the block builds 3.0 GB at
+most, in 2 and 3 minutes.
+
+Macro models
+~~~~~~~~~~~~
+
+The platform's own Verilog models of the RAM macros cannot serve: they write
+the new data ORed into the old word, so a word can only gain ones, and the
+register files ignore ``wmask_in``. ``dv/gate`` holds our models of ``fakeram7_256x256`` and
+of the three register files, the latter one parameterized body
+(``fakeregfile_model.v``) behind three wrappers that carry the macro names.
+The models assume:
+
+* ``ce_in``, ``we_in``, ``ren_in`` and ``wen_in`` are active high, and a
+  ``wmask_in`` bit of one writes its data bit;
+* read data is defined only in the cycle after a read, and is X otherwise,
+  after a write of the single-port RAM, and for a read of the register-file
+  word written at the same edge;
+* an unknown enable, or an unknown address with the enable high, makes every
+  word X.
+
+The platform states none of the polarities. The Liberty files give the
+macros no pin function, only a memory group with the address buses, the
+data and mask buses as ``memory_write`` on ``wclk``, and timing arcs, and
+the LEF pins are plain signal pins. The pin names carry no active-low
+suffix, and the platform's Verilog models treat the four enables as active
+high. Nothing states the mask polarity. The GEMM output skid ties
+``wmask`` to all ones, so with an active-low mask it would write nothing,
+and no simulation here could show it, because every one uses our models.
+
+``dv/unit/ram`` (part of ``make test``) drives ``snr_ram_1r1w`` with random
+reads, writes and masks, both on these models with ``SNR_ASAP7`` defined and
+on its flop array, and compares every read with a reference array in the
+testbench. It covers the small and large skid shapes (32 x 285 bits on
+``fakeregfile_32x46``, 64 x 541 bits on ``fakeregfile_64x64``) and two that
+the design does not use (256 x 70 bits, tiled in depth on
+``fakeregfile_128x64``, and 48 x 100 bits). Reads of the word written in the
+cycle before are compared, and a read of the word being written is counted
+but not compared, because the wrapper leaves it undefined. The bound
+checker, which forbids that read, is left out of this testbench. On copies
+with a planted fault, an inverted mask in the register-file model failed
+every shape, and the wrapper's row select taken from the current read
+address instead of the registered one failed the depth-tiled shape.
+
+Results
+~~~~~~~
+
+``make gate-reset`` passed on the netlist of the small run above with the
+present macro models: all 11 control outputs were known and low
+through reset and known for the 64 cycles after it, with ``awready``,
+``wready`` and ``arready`` high. It took 4 minutes, and its largest process
+reached 12.3 GB, so it does not fit beside layouts either.
+
+``make gate-test`` in the form above has not yet run on the whole netlist.
+It was queued behind ``make synth-large`` and then waited for 10 GB of free
+memory while three detailed routes held about 18 GB, so no gate-level
+top-level test result is recorded here.
 
 What was not run
 ----------------
@@ -417,5 +481,8 @@ What was not run
 * ``make pnr`` as a whole target.
 * Most layout runs of ``PNR_RUNS``, every parent run, and so no layout of a
   top-level unit or of the top. The table above lists what finished.
-* ``make gate-test`` (see above), and so ``make gate`` as a whole.
+* ``make gate-test`` on the whole netlist (see Gate-level checks), and so
+  ``make gate`` as a whole.
+* ``dv/unit/ram`` is not among the coverage benches, so ``make coverage``
+  still counts the macro arm of ``snr_ram_1r1w`` as not run.
 * Hold and the routed checks of the large build, which has no layout run.

@@ -200,14 +200,17 @@ build's parameters or at the reduced sizes given in
 - Layout: 12 of the 49 runs of `PNR_RUNS` pass. `small.snr_dma_rd` ran out
   of memory in detailed routing, and the whole units, the GEMM at ARRAY = 2
   and the top-level glue were not laid out.
-- The gate-level top-level test (`make gate-test`) has not run. Its
-  Verilator build of the small netlist was killed for memory at 7.5 GB
-  beside layouts, and a second, module-by-module build reached 16 GB and
-  was stopped so that other checks could run. The reset check from X
-  (`make gate-reset`) passes on the netlist of this release.
-- The register-file macro path of `snr_ram_1r1w` ran only by hand (GEMM
-  unit testbench with `SNR_ASAP7` and the project's macro models), and the
-  models assume active-high enables and write mask.
+- The gate-level top-level test (`make gate-test`) has not run on the
+  whole netlist. Its build now verilates every module alone from a
+  per-module split of the netlist, but the plan step still reads the whole
+  netlist (7.8 GB), and it did not find that much free memory beside the
+  layouts. The reset check from X (`make gate-reset`) passes on the netlist
+  of this release, and its largest process needs 12.3 GB.
+- The project's RAM macro models assume active-high enables and an
+  active-high write mask. The platform's Liberty and LEF state no polarity,
+  and its own Verilog models ignore the mask, so an active-low mask, which
+  would stop every write of the GEMM output skid (it ties the mask to all
+  ones), would go unseen in every simulation here.
 - The array's flop enables are checked only through results. No test
   counts toggles, so an enable stuck on would pass.
 - The GEMM output skid holds 128 lines (large) and 32 (small) rather than
