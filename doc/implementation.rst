@@ -392,7 +392,9 @@ small module for every cell from its Liberty function
 (``dv/gate/sim_cells.tcl``), and Verilator inlines the cells itself. Flops
 start from random values, as in the RTL tests.
 
-The Verilator build is arranged by memory, measured as follows:
+The Verilator build is arranged by memory. The 4 GB, 7.8 GB and 15.3 GB
+below come from earlier forms of ``make gate-test`` on this release's
+netlist, and the 3.1 GB from Verilator run by hand on the scratchpad:
 
 * The whole netlist elaborated in one Verilator process passed 4 GB within
   20 seconds, still growing, and was stopped. Verilator keeps a copy of every variable for
@@ -411,9 +413,9 @@ The Verilator build is arranged by memory, measured as follows:
   compiled ``GATE_BUILD_JOBS`` at a time (2 by default), with the C++ split
   into small functions and compiled at ``-O1``.
 
-Run on a subtree first (``snr_opt`` with its lanes, multipliers and output
-stage as blocks), the plan step took 1.0 GB and the block builds 3.0 GB at
-most, in 2 and 3 minutes.
+Run by hand on a subtree with the same options (``snr_opt`` with its lanes,
+multipliers and output stage as blocks), the plan step took 1.0 GB and the
+block builds 3.0 GB at most, in 2 and 3 minutes.
 
 Macro models
 ~~~~~~~~~~~~
