@@ -350,12 +350,12 @@ pnr-%:
 # The top-level test builds the C++ harness of dv/tb around the same netlist
 # and runs GATE_TEST against the reference model. Verilator cannot read the
 # platform's cell models, which are UDPs, so yosys writes a model of every
-# cell from its Liberty function. Every design module below the top is a
-# hierarchical block, verilated and compiled on its own, because Verilator
-# elaborating the netlist in one piece needs well over 16 GB. The netlist is
-# split into one file per module and found through -y, so a block's
-# Verilator reads only its own modules. The plan step still reads the whole
-# netlist (about 8 GB), and it runs alone before any block is built.
+# cell from its Liberty function. Verilator elaborating the whole netlist,
+# or planning a hierarchical build of it, needs 8 to 16 GB, so the netlist
+# is split into one file per module and dv/gate/build_blocks.sh verilates
+# each module alone as a library, children first. The generated C++ is
+# compiled at -O0, because at -O1 a single comb function of the optimizer's
+# output stage took 3 GB and two minutes to compile.
 GATE_DIR     := $(SYN_DIR)/gate
 GATE_TEST    ?= e2e_train_infer
 GATE_BUILD_JOBS ?= 2
@@ -378,9 +378,9 @@ GATE_TB_SRCS := $(abspath $(filter-out %/selftest.cpp,$(wildcard dv/tb/*.cpp)) \
 GATE_CFLAGS  := -std=c++17 -I$(ROOT)/dv/tb -I$(ROOT)/sw -I$(ROOT)/dv/model -I$(ROOT)/dv/step \
   -DSNR_TB_ARRAY=$(call gate_param,ARRAY) -DSNR_TB_SPAD_BYTES=$(call gate_param,SPAD_BYTES) \
   -DSNR_TB_VEC_LANES=$(call gate_param,VEC_LANES)
-GATE_VERILATOR_FLAGS := --cc --exe --hierarchical --x-assign unique --x-initial unique -O2 \
-  -Wno-fatal -Wno-lint -Wno-style --output-split 20000 --output-split-cfuncs 2000
-GATE_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+GATE_VERILATOR_FLAGS := --cc --x-assign unique --x-initial unique -O2 -Wno-fatal -Wno-lint -Wno-style \
+  --output-split 20000 --output-split-cfuncs 2000
+GATE_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 .PHONY: gate-netlist gate-reset gate-test
 gate: gate-reset gate-test
@@ -403,18 +403,21 @@ $(GATE_CELL_MODELS): dv/gate/sim_cells.tcl
 
 gate-test: gate-netlist $(GATE_CELL_MODELS)
 	rm -rf $(GATE_OBJ) $(GATE_MODULES)
-	mkdir -p $(GATE_MODULES)
+	mkdir -p $(GATE_MODULES) $(GATE_OBJ)
 	awk -v dir=$(GATE_MODULES) '/^module /{ name = $$2; sub(/\(.*/, "", name); file = dir "/" name ".v" } \
 	  file != "" { print > file } /^endmodule/{ close(file); file = "" }' $(GATE_NETLIST)
-	{ echo '`verilator_config'; ls $(GATE_MODULES) | sed -n 's/^\(snr_.*\)\.v$$/hier_block -module "\1"/p' | \
-	  grep -v '"$(TOP)"'; } > $(GATE_DIR)/hier.vlt
-	$(VERILATOR) $(GATE_VERILATOR_FLAGS) --top-module $(TOP) $(ROOT)/$(GATE_DIR)/hier.vlt \
-	  $(GATE_MODULES)/$(TOP).v -y $(GATE_MODULES) +libext+.v $(GATE_CELL_MODELS) $(abspath $(GATE_MACRO_MODELS)) \
-	  -Mdir $(GATE_OBJ) -o snr_tb -CFLAGS "$(GATE_CFLAGS)" $(GATE_TB_SRCS) \
+	VERILATOR="$(VERILATOR)" GATE_VERILATOR_FLAGS="$(GATE_VERILATOR_FLAGS)" GATE_CXX_OPT="$(GATE_CXX_OPT)" \
+	  GATE_BUILD_JOBS=$(GATE_BUILD_JOBS) dv/gate/build_blocks.sh $(GATE_MODULES) $(GATE_OBJ) $(TOP) \
+	  $(GATE_CELL_MODELS) $(abspath $(GATE_MACRO_MODELS)) > $(GATE_DIR)/blocks.log 2>&1 || \
+	  { tail -n 30 $(GATE_DIR)/blocks.log; exit 1; }
+	$(VERILATOR) $(GATE_VERILATOR_FLAGS) --exe --top-module $(TOP) -Mdir $(GATE_OBJ)/top \
+	  $(GATE_MODULES)/$(TOP).v -f $(GATE_OBJ)/top_wrappers.f $(GATE_CELL_MODELS) $(abspath $(GATE_MACRO_MODELS)) \
+	  -o snr_tb -CFLAGS "$(GATE_CFLAGS)" $(GATE_TB_SRCS) \
+	  -LDFLAGS "-Wl,--start-group $$(ls $(GATE_OBJ)/*/libsnr_*.a | tr '\n' ' ') -Wl,--end-group" \
 	  > $(GATE_DIR)/verilate.log 2>&1 || { tail -n 30 $(GATE_DIR)/verilate.log; exit 1; }
-	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(GATE_OBJ) -f V$(TOP)_hier.mk -j $(GATE_BUILD_JOBS) \
-	  hier_build $(GATE_CXX_OPT) > $(GATE_DIR)/build.log 2>&1 || { tail -n 30 $(GATE_DIR)/build.log; exit 1; }
-	set -o pipefail; $(GATE_OBJ)/snr_tb --test $(GATE_TEST) --seed 1 +verilator+rand+reset+2 \
+	$(MAKE) -C $(GATE_OBJ)/top -f V$(TOP).mk -j $(GATE_BUILD_JOBS) $(GATE_CXX_OPT) \
+	  > $(GATE_DIR)/build.log 2>&1 || { tail -n 30 $(GATE_DIR)/build.log; exit 1; }
+	set -o pipefail; $(GATE_OBJ)/top/snr_tb --test $(GATE_TEST) --seed 1 +verilator+rand+reset+2 \
 	  +verilator+seed+1 | tee $(GATE_DIR)/test.log
 	@grep -q '^PASS $(GATE_TEST) ' $(GATE_DIR)/test.log
 

@@ -386,7 +386,7 @@ reset and checks for 64 cycles that they stay known, with the valids and
 and runs one top-level test against the reference model (``GATE_TEST``, by
 default ``e2e_train_infer``, which runs an inference job, a training step
 with GEMM, vector and optimizer ops and a commit, and a second inference job
-on the new version, 8,280 cycles on the RTL). Verilator cannot read the
+on the new version, 8,280 cycles on the RTL in the dv/tb build). Verilator cannot read the
 platform's cell models, which are timing-checked UDPs, so yosys writes a
 small module for every cell from its Liberty function
 (``dv/gate/sim_cells.tcl``), and Verilator inlines the cells itself. Flops
@@ -394,28 +394,30 @@ start from random values, as in the RTL tests.
 
 The Verilator build is arranged by memory. The 4 GB, 7.8 GB and 15.3 GB
 below come from earlier forms of ``make gate-test`` on this release's
-netlist, and the 3.1 GB from Verilator run by hand on the scratchpad:
+netlist, and the 3.1 GB and 3 GB from Verilator and the compiler run by
+hand on parts of it:
 
 * The whole netlist elaborated in one Verilator process passed 4 GB within
-  20 seconds, still growing, and was stopped. Verilator keeps a copy of every variable for
-  every instance from its scope step on, so the cost follows the flat size
-  (1.27 million cells), not the shared one (about 650,000). The scratchpad
-  alone, with its 16 banks, took 3.1 GB in Verilator.
-* With every module below the top as a hierarchical block, the plan step
-  read the whole netlist (88 MB) and reached 7.8 GB. The block runs then
-  read the whole netlist again each, and with two at a time the build
-  reached 15.3 GB and was stopped.
-* ``make gate-test`` therefore splits the netlist into one file per module
-  and gives Verilator the folder with ``-y``, so a block run reads only its
-  own module and the stubs of the blocks inside it. Each module of the
-  netlist except the top is a hierarchical block (the list is made from the
-  netlist). The plan step runs alone, and the blocks are then verilated and
-  compiled ``GATE_BUILD_JOBS`` at a time (2 by default), with the C++ split
-  into small functions and compiled at ``-O1``.
+  20 seconds, still growing, and was stopped. Verilator keeps a copy of
+  every variable for every instance from its scope step on, so the cost
+  follows the flat size (1.27 million cells), not the shared one (about
+  650,000). The scratchpad alone, with its 16 banks, took 3.1 GB.
+* With every module below the top as a Verilator hierarchical block, the
+  plan step read the whole netlist (88 MB) and reached 7.8 GB. The block
+  runs then read the whole netlist again each, and with two at a time the
+  build reached 15.3 GB and was stopped.
+* Compiled at ``-O1``, one file of the optimizer's output stage, holding a
+  single comb function of 8,400 lines, took 3 GB and two minutes. At
+  ``-O0`` it took 0.3 GB and 2 seconds.
 
-Run by hand on a subtree with the same options (``snr_opt`` with its lanes,
-multipliers and output stage as blocks), the plan step took 1.0 GB and the
-block builds 3.0 GB at most, in 2 and 3 minutes.
+``make gate-test`` therefore splits the netlist into one file per module,
+and ``dv/gate/build_blocks.sh`` verilates every module alone as a library
+(``--lib-create``), children first, each against the wrappers of the
+libraries it holds, so no process reads more than one module of the
+netlist. This is what Verilator's hierarchical mode does for its blocks,
+without the plan step. The top and the harness are then built against the
+wrappers and linked with every library. The generated C++ is compiled at
+``-O0``, ``GATE_BUILD_JOBS`` files at a time (2 by default).
 
 Macro models
 ~~~~~~~~~~~~
@@ -467,10 +469,10 @@ through reset and known for the 64 cycles after it, with ``awready``,
 ``wready`` and ``arready`` high. It took 4 minutes, and its largest process
 reached 12.3 GB, so it does not fit beside layouts either.
 
-``make gate-test`` in the form above has not yet run on the whole netlist.
-It was queued behind ``make synth-large`` and then waited for 10 GB of free
-memory while three detailed routes held about 18 GB, so no gate-level
-top-level test result is recorded here.
+``make gate-test`` passed on the same netlist: ``e2e_train_infer`` at seed 1
+passed against the reference model in 8,280 cycles, as on the RTL. The target took 27 minutes, 24 of
+them for the 40 libraries and one for the simulation, and no process went
+above 1.9 GB. The object files take 6.1 GB of disk.
 
 What was not run
 ----------------
@@ -483,8 +485,9 @@ What was not run
 * ``make pnr`` as a whole target.
 * Most layout runs of ``PNR_RUNS``, every parent run, and so no layout of a
   top-level unit or of the top. The table above lists what finished.
-* ``make gate-test`` on the whole netlist (see Gate-level checks), and so
-  ``make gate`` as a whole.
+* ``make gate`` as one target. ``make gate-reset`` and ``make gate-test``
+  ran one after the other, and the gate-level test ran one test at one
+  seed.
 * ``dv/unit/ram`` is not among the coverage benches, so ``make coverage``
   still counts the macro arm of ``snr_ram_1r1w`` as not run.
 * Hold and the routed checks of the large build, which has no layout run.

@@ -142,6 +142,7 @@ mutants, formal and coverage.
 | small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,251.7 ps, 1,270,030 cells, 150,204 flops (+577.9 ps before the scratchpad request slices) | `make synth-small` |
 | large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +916.7 ps, 4,996,503 cells, 464,434 flops (+707.9 ps before the scratchpad request slices) | `make synth-large` |
 | gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after | `make gate-reset` |
+| gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 (GEMM, vector, optimizer and commit ops, 8,280 cycles) | `make gate-test` |
 | modules routed at WC and BC | every net routed, no DRC, no negative slack | 12 of 49 runs pass, worst setup +44.1 ps (DMA address generator) | `make pnr-<run>` |
 
 Before the scratchpad request slices, the worst paths of both builds
@@ -200,12 +201,10 @@ build's parameters or at the reduced sizes given in
 - Layout: 12 of the 49 runs of `PNR_RUNS` pass. `small.snr_dma_rd` ran out
   of memory in detailed routing, and the whole units, the GEMM at ARRAY = 2
   and the top-level glue were not laid out.
-- The gate-level top-level test (`make gate-test`) has not run on the
-  whole netlist. Its build now verilates every module alone from a
-  per-module split of the netlist, but the plan step still reads the whole
-  netlist (7.8 GB), and it did not find that much free memory beside the
-  layouts. The reset check from X (`make gate-reset`) passes on the netlist
-  of this release, and its largest process needs 12.3 GB.
+- The gate-level top-level test (`make gate-test`) runs one test at one
+  seed and takes 27 minutes and 6.1 GB of disk to build. The reset check
+  from X (`make gate-reset`) needs 12.3 GB in Icarus, so it does not run
+  beside layouts.
 - The project's RAM macro models assume active-high enables and an
   active-high write mask. The platform's Liberty and LEF state no polarity,
   and its own Verilog models ignore the mask, so an active-low mask, which
