@@ -386,11 +386,11 @@ reset and checks for 64 cycles that they stay known, with the valids and
 and runs one top-level test against the reference model (``GATE_TEST``, by
 default ``e2e_train_infer``, which runs an inference job, a training step
 with GEMM, vector and optimizer ops and a commit, and a second inference job
-on the new version, 8,280 cycles on the RTL in the dv/tb build). Verilator cannot read the
-platform's cell models, which are timing-checked UDPs, so yosys writes a
-small module for every cell from its Liberty function
-(``dv/gate/sim_cells.tcl``), and Verilator inlines the cells itself. Flops
-start from random values, as in the RTL tests.
+on the new version, 8,280 cycles on the RTL in the ``dv/tb`` build).
+Verilator cannot read the platform's cell models, which are timing-checked
+UDPs, so yosys writes a small module for every cell from its Liberty
+function (``dv/gate/sim_cells.tcl``), and Verilator inlines the cells
+itself. Flops start from random values, as in the RTL tests.
 
 The Verilator build is arranged by memory. The 4 GB, 7.8 GB and 15.3 GB
 below come from earlier forms of ``make gate-test`` on this release's
@@ -473,6 +473,12 @@ reached 12.3 GB, so it does not fit beside layouts either.
 passed against the reference model in 8,280 cycles, as on the RTL. The target took 27 minutes, 24 of
 them for the 40 libraries and one for the simulation, and no process went
 above 1.9 GB. The object files take 6.1 GB of disk.
+
+To see that the build can fail, we changed one buffer on bit 564 of the
+optimizer's write request (``snr_opt_out``) into an inverter in a copy of
+the split netlist, rebuilt that module, ``snr_opt`` and the top by hand
+with the target's commands, and ran the same test. It failed at cycle
+8,121 with 69 bytes of a memory page differing from the model.
 
 What was not run
 ----------------
