@@ -464,15 +464,16 @@ Results
 ~~~~~~~
 
 ``make gate-reset`` passed on the netlist of the small run above with the
-present macro models: all 11 control outputs were known and low
-through reset and known for the 64 cycles after it, with ``awready``,
-``wready`` and ``arready`` high. It took 4 minutes, and its largest process
-reached 12.3 GB, so it does not fit beside layouts either.
+present macro models: all 11 control outputs were known and low through
+reset and known for the 64 cycles after it, with ``awready``, ``wready``
+and ``arready`` high. It took 4 minutes, and its largest process reached
+12.3 GB, so it does not run beside layouts.
 
 ``make gate-test`` passed on the same netlist: ``e2e_train_infer`` at seed 1
-passed against the reference model in 8,280 cycles, as on the RTL. The target took 27 minutes, 24 of
-them for the 40 libraries and one for the simulation, and no process went
-above 1.9 GB. The object files take 6.1 GB of disk.
+passed against the reference model in 8,280 cycles, as on the RTL. The
+target took 27 minutes, 24 of them for the 40 libraries and one for the
+simulation, and no process went above 1.9 GB. The object files take 6.1 GB
+of disk.
 
 To see that the build can fail, we changed one buffer on bit 564 of the
 optimizer's write request (``snr_opt_out``) into an inverter in a copy of
