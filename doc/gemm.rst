@@ -584,7 +584,8 @@ models of ``dv/gate``, in a folder of its own. In the large build the
 operand FIFOs, the 32 corner-turn banks and the skid buffer then run on the
 register-file model, and ``snr_spad`` on the SRAM model. Before this
 option the small build had been run that way once by hand (seeds 1 and 2,
-169 ops each, the same cycle counts).
+169 ops each, the same cycle counts). ``dv/unit/ram`` in ``make test`` also runs
+``snr_ram_1r1w`` alone on those models in the skid shapes of both builds.
 
 After the operand FIFOs and the corner turn moved to macros, ``make -C
 dv/unit/gemm run`` passed seeds 1 to 3 in both builds (197 ops a seed) with

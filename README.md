@@ -140,16 +140,18 @@ mutants, formal and coverage.
 | RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.9% lines, 99.0% branches, 123 of 123 cover statements hit | `make coverage` |
 | mutants | every one caught, at most two waived | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 18 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
-| small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,251.7 ps, 1,269,725 cells, 150,211 flops (+577.9 ps before the scratchpad request slices) | `make synth-small` |
-| large build, synthesis at WC, whole | no negative slack at 3,125 ps | +707.9 ps, 4,931,007 cells, 493,515 flops (RTL before the slices) | `make synth-large` |
+| small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,251.7 ps, 1,270,030 cells, 150,204 flops (+577.9 ps before the scratchpad request slices) | `make synth-small` |
+| large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +916.7 ps, 4,996,503 cells, 464,434 flops (+707.9 ps before the scratchpad request slices) | `make synth-large` |
 | gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after | `make gate-reset` |
+| gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 (GEMM, vector, optimizer and commit ops, 8,280 cycles) | `make gate-test` |
 | modules routed at WC and BC | every net routed, no DRC, no negative slack | 12 of 49 runs pass, worst setup +44.1 ps (DMA address generator) | `make pnr-<run>` |
 
-The large-build synthesis ran on the RTL before the scratchpad request
-slices and the area work, and its worst paths crossed the scratchpad
-arbiter as the small build's did before the slices. With the slices, the
-small build's worst paths run inside the command processor, the DMA and the
-optimizer, with 1.25 ns to spare before placement.
+Before the scratchpad request slices, the worst paths of both builds
+crossed the scratchpad arbiter. With the slices, the small build's worst
+paths run inside the command processor, the DMA and the optimizer, with
+1.25 ns to spare before placement, and the large build's worst path is an
+unbuffered fanout from the GEMM configuration register to the 32
+requantizers, with 0.92 ns to spare.
 
 The step figures come from the step test's own statistics samples. The
 DMA bandwidth, vector and optimizer rates are in `doc/dma.rst`,
@@ -185,10 +187,10 @@ build's parameters or at the reduced sizes given in
 - A stop reaches the vector unit only at a boundary of four rows, and a
   stopped DMA store can run one burst longer than before, because a queued
   burst that continues a line after a 4 KB split is sent whole.
-- The large build was synthesized on the RTL before the scratchpad request
-  slices and the area work, and not again since. It was timed with the PE,
-  requantizer, column accumulator, vector lane and bank controller as
-  Liberty models, because OpenSTA needs about 17 GB to link it flat.
+- The large build is timed with the PE, requantizer, column accumulator,
+  vector lane and bank controller as Liberty models, because OpenSTA needs
+  about 17 GB to link it flat. It has never been timed flat, and its timing
+  report names only the ten worst paths, all from one configuration bit.
 - The vector unit's read response queue, the large build's GEMM operand
   FIFOs and its corner-turn block now sit on register-file macros. Their
   macro side is simulated in the GEMM and vector unit testbenches
@@ -207,14 +209,15 @@ build's parameters or at the reduced sizes given in
   routing, for memory on the shared build machine. The flow's hierarchical
   method ran through the child's placement and global routing and the
   parent's synthesis, and no parent has been routed with it yet.
-- The gate-level top-level test (`make gate-test`) has not run. Its
-  Verilator build of the small netlist was killed for memory at 7.5 GB
-  beside layouts, and a second, module-by-module build reached 16 GB and
-  was stopped so that other checks could run. The reset check from X
-  (`make gate-reset`) passes on the netlist of this release.
-- The register-file macro path of `snr_ram_1r1w` ran only by hand (GEMM
-  unit testbench with `SNR_ASAP7` and the project's macro models), and the
-  models assume active-high enables and write mask.
+- The gate-level top-level test (`make gate-test`) runs one test at one
+  seed and takes 27 minutes and 6.1 GB of disk to build. The reset check
+  from X (`make gate-reset`) needs 12.3 GB in Icarus, so it does not run
+  beside layouts.
+- The project's RAM macro models assume active-high enables and an
+  active-high write mask. The platform's Liberty and LEF state no polarity,
+  and its own Verilog models ignore the mask, so an active-low mask, which
+  would stop every write of the GEMM output skid (it ties the mask to all
+  ones), would go unseen in every simulation here.
 - The array's enable checkers and the GEMM unit testbench's toggle count
   see an enable only through the value it loads. An enable stuck on in a
   delay stage whose input changes only in the cycle before its own load
