@@ -131,6 +131,10 @@ module snr_vec_chk
   a_active_valid_after_load :
   assert property (snr_vec.u_tables.state_q == snr_vec.u_tables.T_COMMIT |=>
                    snr_vec.u_tables.valid_q[snr_vec.cls][snr_vec.c0[1:0]][snr_vec.u_tables.active_q[snr_vec.cls][snr_vec.c0[1:0]]]);
+  a_norm_header :
+  assert property (snr_vec.norm_tbl_ce |->
+                   (snr_vec.u_norm.hdr_q == ((snr_vec.fn == VEC_LN_FWD) ? snr_vec.hdr[TBL_RSQRT]
+                                                                        : snr_vec.hdr[TBL_RECIP])));
 
 endmodule
 

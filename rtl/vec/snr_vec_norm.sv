@@ -128,7 +128,7 @@ module snr_vec_norm
   assign mul_rounded = sat32(rnd80(80'(mul_p), 7'd31));
 
   // TABLE LOOKUP
-  tbl_hdr_t           hdr;
+  tbl_hdr_t           hdr_q;
   logic        [24:0] look_frac;
   tbl_ovr_e           look_ovr;
   q_t                 look_x_s2;
@@ -143,13 +143,20 @@ module snr_vec_norm
   logic        [32:0] look_sum;
   q_t                 look_value;
 
-  assign hdr = (fn == VEC_LN_FWD) ? hdr_rsqrt : hdr_recip;
+  // The header is taken at start to keep the function decode off the table
+  // address, which leaves the module unregistered. The op's function and
+  // latched banks hold from start to its answer.
+  always_ff @(posedge clk) begin
+    if (start) begin
+      hdr_q <= (fn == VEC_LN_FWD) ? hdr_rsqrt : hdr_recip;
+    end
+  end
 
   snr_vec_tidx u_tidx (
       .clk     (clk),
       .en      (1'b1),
       .x       (look_x_q),
-      .hdr     (hdr),
+      .hdr     (hdr_q),
       .ram_addr(tbl_addr),
       .frac_q  (look_frac),
       .ovr_q   (look_ovr),
@@ -164,7 +171,7 @@ module snr_vec_norm
     look_d_q     <= tbl_rdata[63:32];
     look_f_q     <= {1'b0, look_frac};
     look_v_q     <= tbl_rdata[31:0];
-    look_sh_q    <= 7'(hdr.shift);
+    look_sh_q    <= 7'(hdr_q.shift);
     look_ovr_q   <= look_ovr;
     look_ident_q <= look_x_s2;
     look_r_q     <= 64'(rnd80(80'(look_p), look_sh_q));
