@@ -84,6 +84,8 @@ module snr_vec_chk
   assert property (snr_vec.u_wasm.push[0] |-> snr_vec.u_wasm.q_in_ready[0]);
   a_wq_lane_room1 :
   assert property (snr_vec.u_wasm.push[1] |-> snr_vec.u_wasm.q_in_ready[1]);
+  a_rstd_sat_in_op :
+  assert property (snr_vec.rstd_sat |-> (snr_vec.u_ctrl.state_q == snr_vec.u_ctrl.C_RUN));
 
   // LANE ISSUE
   a_issue_lines :

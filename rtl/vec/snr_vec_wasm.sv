@@ -120,8 +120,18 @@ module snr_vec_wasm
   end
 
   assign rstd_entry = '{line: rstd_base_q, data: rstd_bytes};
-  assign rstd_push = rstd_valid && rstd_ready;
-  assign rstd_sat  = rstd_push && rstd_stored[32];
+  assign rstd_push  = rstd_valid && rstd_ready;
+
+  // The flag is registered to keep the rounding and clamp of the store off
+  // the port. It still counts for the op, because the op cannot end in the
+  // push cycle while the per-row math holds the rstd.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rstd_sat <= 1'b0;
+    end else begin
+      rstd_sat <= rstd_push && rstd_stored[32];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (start) begin
