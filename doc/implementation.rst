@@ -298,6 +298,79 @@ paths run between units that are far apart in a layout. The register slice
 now on every scratchpad request port (``snr_spad_slice``) cuts them, and it
 was not in these runs.
 
+Paths fixed after module layout
+-------------------------------
+
+A module run sees its ports with the budgets above, so a path from a module
+input to a module output keeps 40% of the cycle. The module syntheses
+showed two such paths of the vector unit close to zero, and we fixed them in
+the RTL. Slack is at WC before placement, from ``make synth-small.<module>``
+on the tree before and after each change.
+
+=====================  ===========================  ==========  =======================  =========
+run                    path                         before      after                    run WNS
+                                                                                         after
+=====================  ===========================  ==========  =======================  =========
+``snr_vec_norm``       ``fn`` to ``tbl_addr``       +29.0       no such path, +1,176.1   +863.0
+                                                                from ``hdr_q``
+``snr_vec_wasm``       ``rstd_frac`` to             +242.5      no such path             +1,147.1
+                       ``rstd_sat``
+=====================  ===========================  ==========  =======================  =========
+
+* ``snr_vec_norm`` chose the rsqrt or reciprocal header by the function
+  code and fed it through the index arithmetic of ``snr_vec_tidx`` to the
+  unregistered table address (27 cells). The header is now registered at op
+  start (``hdr_q``). The function and the latched banks hold from start to
+  the answer, and the first lookup follows a row's reductions, so every
+  lookup sees the same header in the same cycle as before. The bound
+  checker asserts this (``a_norm_header``).
+* ``snr_vec_wasm`` gave ``rstd_sat`` from the rounding shift and clamp of
+  the rstd store (19 cells). The flag is now a flop and reaches the op's
+  ``sat`` a cycle later. The op cannot leave its run state in the push
+  cycle, because the per-row math is still busy then, so the answer does
+  not change (``a_rstd_sat_in_op``).
+
+With each change the vector unit testbench passed in both builds, with and
+without ``MACROS=1``, and gave the same op cycles as the tree before it.
+The top-level tests ``vec_softmax``, ``vec_layernorm``, ``vec_gelu_mse``,
+``vec_table_reload``, ``vec_table_reload_preempt``, ``step_mini``,
+``e2e_train_infer`` and ``rand_programs`` passed on the small build with
+seed 1, with the same cycle counts as the tree before the changes.
+
+We looked for the same pattern in the other modules of the vector unit, the
+GEMM and the other data-path units by timing every input-to-output path of
+the netlists that their synthesis and layout runs wrote, in OpenSTA, with a
+query run by hand outside the make targets. The worst such path of each module is below. ``snr_gemm``
+(``ARRAY = 2``), ``snr_gemm_walk``, ``snr_gemm_acc``, ``snr_pe``,
+``snr_requant``, ``snr_gemm_skid``, ``snr_vec_mul``, ``snr_vec_rd``,
+``snr_vec_ctrl``, ``snr_opt_out``, ``snr_opt_sq`` and ``snr_spad`` (16 KiB)
+have none. The netlists of ``snr_corner_turn``, ``snr_gemm_fetch`` and
+``snr_vec_rd`` predate their register-file macros.
+
+=========================  ==============================================  ==========  =====
+module                     worst input-to-output path                      slack (ps)  cells
+=========================  ==============================================  ==========  =====
+``snr_vec_walk``           ``last_pass`` to ``group_inc``                  +641.4      12
+``snr_vec_tidx``           ``hdr`` to ``ram_addr``                         +644.7      15
+``snr_gemm_slot``          ``cfg`` to ``slot_wgt_ready``                   +665.2      12
+``snr_stager``, ARRAY = 2  ``cfg`` to ``stg_arr_desc``                     +665.4      12
+``snr_vec_lane``           ``fn`` to ``red_sumb``                          +691.6      10
+``snr_vec_tables``         ``table_id`` to ``line_free``                   +733.5      10
+``snr_spad_bank``          ``port_bank_valid`` to ``bank_port_ready``      +733.7      10
+``snr_vec_seq``            ``fn`` to ``hold_free``                         +779.4      11
+``snr_dma_op``             ``wr_state`` to ``op_end``                      +805.9      10
+``snr_array``, ARRAY = 2   ``c_fmt`` to ``arr_spad_req``                   +849.5      8
+``snr_gemm_out``           ``c_fmt`` to ``arr_spad_req``                   +853.5      9
+``snr_dma_wr``             ``ctl_valid`` to ``data_issue``                 +944.9      5
+``snr_opt_lane``           ``update`` to ``sq_s10``                        +966.3      5
+``snr_vec_red``            ``train_start`` to ``loss_clamp``               +1,048.7    4
+``snr_gemm_fetch``         ``walk_fetch_entry`` to ``fetch_walk_ready``    +1,078.3    3
+``snr_corner_turn``        ``ctl_turn_clear`` to ``out_valid``             +1,125.6    2
+``snr_gemm_ctl``           ``arr_ctl_tile_done`` to ``gemm_cp_tile_done``  +1,173.5    1
+=========================  ==============================================  ==========  =====
+
+None of these is under +600 ps, so we left them as they are.
+
 Layout
 ------
 
