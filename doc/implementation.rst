@@ -344,8 +344,8 @@ query run by hand outside the make targets. The worst such path of each module i
 (``ARRAY = 2``), ``snr_gemm_walk``, ``snr_gemm_acc``, ``snr_pe``,
 ``snr_requant``, ``snr_gemm_skid``, ``snr_vec_mul``, ``snr_vec_rd``,
 ``snr_vec_ctrl``, ``snr_opt_out``, ``snr_opt_sq`` and ``snr_spad`` (16 KiB)
-have none. The netlists of ``snr_corner_turn``, ``snr_gemm_fetch`` and
-``snr_vec_rd`` predate their register-file macros.
+have none. ``snr_corner_turn``, ``snr_gemm_fetch`` and ``snr_vec_rd`` were
+synthesized again on this tree, with the register-file FIFO.
 
 =========================  ==============================================  ==========  =====
 module                     worst input-to-output path                      slack (ps)  cells
@@ -364,7 +364,7 @@ module                     worst input-to-output path                      slack
 ``snr_dma_wr``             ``ctl_valid`` to ``data_issue``                 +944.9      5
 ``snr_opt_lane``           ``update`` to ``sq_s10``                        +966.3      5
 ``snr_vec_red``            ``train_start`` to ``loss_clamp``               +1,048.7    4
-``snr_gemm_fetch``         ``walk_fetch_entry`` to ``fetch_walk_ready``    +1,078.3    3
+``snr_gemm_fetch``         ``walk_fetch_entry`` to ``fetch_walk_ready``    +1,089.5    3
 ``snr_corner_turn``        ``ctl_turn_clear`` to ``out_valid``             +1,125.6    2
 ``snr_gemm_ctl``           ``arr_ctl_tile_done`` to ``gemm_cp_tile_done``  +1,173.5    1
 =========================  ==============================================  ==========  =====
