@@ -440,6 +440,9 @@ Bound checker
   maximum
 * table RAM writes happen only in a table load, and a committed load leaves
   its bank valid and active
+* every reciprocal or rsqrt lookup of the per-row math uses the header of
+  the op's latched bank, and the registered rstd saturation flag is raised
+  only while the op runs
 
 Verification
 ------------
