@@ -84,6 +84,8 @@ module snr_vec_chk
   assert property (snr_vec.u_wasm.push[0] |-> snr_vec.u_wasm.q_in_ready[0]);
   a_wq_lane_room1 :
   assert property (snr_vec.u_wasm.push[1] |-> snr_vec.u_wasm.q_in_ready[1]);
+  a_rstd_sat_in_op :
+  assert property (snr_vec.rstd_sat |-> (snr_vec.u_ctrl.state_q == snr_vec.u_ctrl.C_RUN));
 
   // LANE ISSUE
   a_issue_lines :
@@ -131,6 +133,10 @@ module snr_vec_chk
   a_active_valid_after_load :
   assert property (snr_vec.u_tables.state_q == snr_vec.u_tables.T_COMMIT |=>
                    snr_vec.u_tables.valid_q[snr_vec.cls][snr_vec.c0[1:0]][snr_vec.u_tables.active_q[snr_vec.cls][snr_vec.c0[1:0]]]);
+  a_norm_header :
+  assert property (snr_vec.norm_tbl_ce |->
+                   (snr_vec.u_norm.hdr_q == ((snr_vec.fn == VEC_LN_FWD) ? snr_vec.hdr[TBL_RSQRT]
+                                                                        : snr_vec.hdr[TBL_RECIP])));
 
 endmodule
 
