@@ -225,6 +225,11 @@ PNR_RUNS ?= \
   small.snr_vec_tables \
   small.snr_vec_norm \
   small.snr_vec_ctrl \
+  small.snr_opt_sq \
+  small.snr_gemm_skid \
+  small.snr_spad_slice \
+  small.snr_spad_fence \
+  small.snr_array.a2 \
   small.snr_stager \
   small.snr_gemm.a2 \
   small.snr_opt_lane \
@@ -236,9 +241,15 @@ PNR_RUNS ?= \
   small.snr_opt \
   small.snr_vec.l1
 
-PARAMS.small.snr_gemm.a2   := ARRAY=2
-PARAMS.small.snr_spad.s16k := SPAD_BYTES=16384
-PARAMS.small.snr_vec.l1    := VEC_LANES=1
+# The skid run takes the small build's output skid (32 entries of 285
+# bits on seven register-file macros), and the slice run the write port's
+# slice, which holds the read port's fields as well.
+PARAMS.small.snr_gemm_skid  := DEPTH=32 WIDTH=285
+PARAMS.small.snr_spad_slice := WRITE=1
+PARAMS.small.snr_array.a2   := ARRAY=2
+PARAMS.small.snr_gemm.a2    := ARRAY=2
+PARAMS.small.snr_spad.s16k  := SPAD_BYTES=16384
+PARAMS.small.snr_vec.l1     := VEC_LANES=1
 
 # FLOW.<run> sets flow variables for one run. The two reset flops are wider
 # than the core that 40% utilization gives nine cells, and the RAM macro
@@ -255,6 +266,8 @@ FLOW.small.snr_cp_job     := CORE_UTILIZATION=25
 FLOW.small.snr_dma_ctl    := CORE_UTILIZATION=7
 FLOW.small.snr_vec_rd     := CORE_UTILIZATION=12
 FLOW.small.snr_vec_seq    := CORE_UTILIZATION=25
+FLOW.small.snr_spad_slice := CORE_UTILIZATION=25
+FLOW.small.snr_spad_fence := CORE_UTILIZATION=12
 
 run_build   = $(word 1,$(subst ., ,$(1)))
 run_top     = $(or $(word 2,$(subst ., ,$(1))),$(TOP))
