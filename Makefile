@@ -230,7 +230,7 @@ PNR_RUNS ?= \
   small.snr_spad_slice \
   small.snr_spad_fence \
   small.snr_array.a2 \
-  small.snr_stager \
+  small.snr_stager.a2 \
   small.snr_gemm.a2 \
   small.snr_opt_lane \
   small.snr_vec_lane \
@@ -239,17 +239,20 @@ PNR_RUNS ?= \
   small.snr_cp \
   small.snr_spad.s16k \
   small.snr_opt \
-  small.snr_vec.l1
+  small.snr_vec.l2
 
 # The skid run takes the small build's output skid (32 entries of 285
 # bits on seven register-file macros), and the slice run the write port's
-# slice, which holds the read port's fields as well.
+# slice, which holds the read port's fields as well. The vector unit does
+# not elaborate at one lane (snr_vec and snr_vec_red select lanes 1 and up),
+# so its reduced run takes two.
 PARAMS.small.snr_gemm_skid  := DEPTH=32 WIDTH=285
 PARAMS.small.snr_spad_slice := WRITE=1
 PARAMS.small.snr_array.a2   := ARRAY=2
+PARAMS.small.snr_stager.a2  := ARRAY=2
 PARAMS.small.snr_gemm.a2    := ARRAY=2
 PARAMS.small.snr_spad.s16k  := SPAD_BYTES=16384
-PARAMS.small.snr_vec.l1     := VEC_LANES=1
+PARAMS.small.snr_vec.l2     := VEC_LANES=2
 
 # FLOW.<run> sets flow variables for one run. The two reset flops are wider
 # than the core that 40% utilization gives nine cells, and the RAM macro
