@@ -267,8 +267,9 @@ Layout
 ``make pnr`` lays out the design module by module from the one
 configuration and SDC, because the small build is 1.3 million cells and
 every top-level unit is over 40,000. ``PNR_RUNS`` in the Makefile is the
-run list. It starts with the modules least likely to change and ends with
-the parents, which are over 40,000 cells even at reduced sizes.
+run list. It starts with the modules least likely to change, goes on to the
+leaves of the GEMM, vector unit, optimizer and scratchpad, and ends with the
+parents at the smallest sizes their parameters allow.
 
 =============================  ===================  =======================================
 run                            size                 modules inside
@@ -300,7 +301,9 @@ run                            size                 modules inside
 ``small.snr_gemm_fetch``       ARRAY = 8            ``snr_gemm_fetch``, ``snr_fifo``
 ``small.snr_gemm_slot``        ARRAY = 8            ``snr_gemm_slot``
 ``small.snr_corner_turn``      default (8)          ``snr_corner_turn``, ``snr_fifo``
-``small.snr_gemm_out``         ARRAY = 8            ``snr_gemm_out``, ``snr_fifo``
+``small.snr_gemm_out``         ARRAY = 8            ``snr_gemm_out``, ``snr_fifo``,
+                                                    ``snr_gemm_skid``, ``snr_ram_1r1w``
+                                                    with seven macros
 ``small.snr_gemm_ctl``         ARRAY = 8            ``snr_gemm_ctl``
 ``small.snr_opt_mul``                               ``snr_opt_mul``
 ``small.snr_opt_out``                               ``snr_opt_out``, ``snr_fifo``
@@ -317,7 +320,13 @@ run                            size                 modules inside
 ``small.snr_vec_norm``                              ``snr_vec_norm``, ``snr_vec_mul``,
                                                     ``snr_vec_tidx``
 ``small.snr_vec_ctrl``                              ``snr_vec_ctrl``
-``small.snr_stager``           ARRAY = 8            ``snr_stager`` and its parts
+``small.snr_opt_sq``                                ``snr_opt_sq``
+``small.snr_gemm_skid``        32 x 285 (small      ``snr_gemm_skid``, ``snr_ram_1r1w``
+                               build)               with seven macros
+``small.snr_spad_slice``       write port           ``snr_spad_slice``
+``small.snr_spad_fence``                            ``snr_spad_fence``
+``small.snr_array.a2``         ARRAY = 2            ``snr_array`` and its parts
+``small.snr_stager.a2``        ARRAY = 2            ``snr_stager`` and its parts
 ``small.snr_gemm.a2``          ARRAY = 2            the whole GEMM
 ``small.snr_opt_lane``                              ``snr_opt_lane``, ``snr_opt_mul``
 ``small.snr_vec_lane``                              ``snr_vec_lane``, ``snr_vec_mul``,
@@ -327,60 +336,103 @@ run                            size                 modules inside
 ``small.snr_cp``                                    the whole command processor
 ``small.snr_spad.s16k``        SPAD_BYTES = 16 KiB  the whole scratchpad
 ``small.snr_opt``                                   the whole optimizer
-``small.snr_vec.l1``           VEC_LANES = 1        the whole vector unit
+``small.snr_vec.l2``           VEC_LANES = 2        the whole vector unit
 =============================  ===================  =======================================
 
 The top module ``snr_npu_top`` itself (about 2,700 cells of glue between the
-units) lies in no run. The parents at the end of the list are each over
-40,000 cells, most of them far over, and none of them was started.
+units) lies in no run.
+
+Layout memory grows with the cells, and the build machine is shared. In
+detailed routing with three threads, ``small.snr_dma_rd`` (19,551 cells)
+held 5.1 GB in the first tenth of its first pass, and
+``small.snr_cp_regs`` (8,220 cells) held 4.0 GB. We therefore synthesized
+every run that might be large with ``make synth-<run>`` before queueing it.
+The runs over 20,000 cells were laid out one at a time, and the runs over
+40,000 cells were not started. The figures below come from synthesis, with
+the slack at WC before placement.
+
+=========================  =======  ======  ======  ========
+run                        cells    flops   macros  WNS (ps)
+=========================  =======  ======  ======  ========
+``small.snr_tvt_scan``     20,131   955     0       +1,478.5
+``small.snr_cp_seq``       21,728   4,139   0       +627.1
+``small.snr_stager.a2``    22,087   3,232   0       +665.4
+``small.snr_dma_wr``       27,655   5,277   0       +944.9
+``small.snr_vec_wasm``     31,409   5,517   0       +242.5
+``small.snr_opt_lane``     33,888   1,623   0       +808.5
+``small.snr_vec_norm``     36,509   3,542   0       +29.0
+``small.snr_vec_rd``       48,252   9,107   0       +805.4
+``small.snr_vec_lane``     49,102   4,673   2       +691.6
+``small.snr_array.a2``     53,030   5,146   0       +838.4
+``small.snr_gemm.a2``      90,120   9,568   0       +1,606.6
+``small.snr_spad.s16k``    207,086  34,532  32      +1,818.4
+=========================  =======  ======  ======  ========
+
+The parents ``snr_tvt`` (52,601 cells), ``snr_dma`` (62,027), ``snr_cp``
+(71,134) and ``snr_opt`` (192,344) have no parameter that makes them
+smaller, and their sizes are those of ``make synth-small``. The vector unit
+does not elaborate at one lane, because ``snr_vec`` and ``snr_vec_red``
+select lanes 1 and up, so its reduced run takes two lanes. It was not
+synthesized alone. In the small build it is 350,933 cells, 196,476 of them
+in the four lanes. The GEMM and the array are over 40,000 cells even at
+ARRAY = 2, mostly in the two requantizers and the output writer.
+
+``snr_vec_rd`` is a leaf of the vector unit, yet it is 48,252 cells, so it
+lies in no routed run. Of its 9,107 flops, 4,620 hold the read response
+queue and 4,112 the line holds, and its size does not change with the lane
+count (48,525 cells at ``LANE_LOG2`` = 1).
+
+``small.snr_vec_norm`` keeps 29 ps before placement on a path from the
+function input ``fn`` through the table header select and the index
+arithmetic of ``snr_vec_tidx`` to ``tbl_addr``, which leaves the module
+without a register.
 
 Each routed run must reach every net routed, no router DRC violation and no
 negative setup or hold slack at WC and BC. The runs that finished are below.
 Slack is in ps, and cells are counted after layout without fillers.
 
-=========================  =======  =====  ========  ========  ========  ========  =======
-run                        cells    DRC    setup WC  hold WC   setup BC  hold BC   result
-=========================  =======  =====  ========  ========  ========  ========  =======
+=========================  =======  =====  ========  ========  ========  ========  ======  =======
+run                        cells    DRC    setup WC  hold WC   setup BC  hold BC   result  minutes
+=========================  =======  =====  ========  ========  ========  ========  ======  =======
 ``small.snr_reset_sync``   42       0      +1,958.5  +43.9     +2,054.1  +6.2      pass
 ``small.snr_fifo``         169      0      +1,787.1  +31.3     +1,980.1  +30.0     pass
 ``small.snr_rr_arb``       76       0      +963.9    +45.8     +1,090.7  +23.0     pass
 ``small.snr_cp_ring``      1,164    0      +991.5    +60.8     +1,606.4  +35.6     pass
-``small.snr_cp_stats``     5,674    0      +1,452.5  +44.0     +1,792.0  +29.7     pass
-``small.snr_cp_fetch``     2,754    0      +809.5    +73.9     +1,022.9  +28.2     pass
+``small.snr_cp_stats``     5,674    0      +1,452.5  +44.0     +1,792.0  +29.7     pass    43
+``small.snr_cp_fetch``     2,754    0      +809.5    +73.9     +1,022.9  +28.2     pass    25
 ``small.snr_cp_ctl``       1,010    0      +845.2    +60.0     +1,035.2  +28.4     pass
 ``small.snr_cp_job``       2,119    0      +266.4    +43.5     +752.3    +27.0     pass
 ``small.snr_cp_ctx``       17,300   0      +328.4    +54.1     +778.4    +29.3     pass
 ``small.snr_dma_agen``     2,708    0      +44.1     +54.8     +664.8    +29.2     pass
 ``small.snr_dma_ctl``      1,681    0      +1,066.8  +61.7     +1,128.3  +27.4     pass
 ``small.snr_ram_sp``       2,004    0      +1,716.3  +68.4     +1,819.4  +29.1     pass
-=========================  =======  =====  ========  ========  ========  ========  =======
+``small.snr_opt_sq``       5,737    0      +556.5    +90.1     +1,413.2  +32.9     pass    25
+``small.snr_gemm_skid``    1,409    0      +1,565.0  +40.2     +1,814.3  +4.8      pass    12
+=========================  =======  =====  ========  ========  ========  ========  ======  =======
 
-Every figure comes from ``make pnr-<run>`` with four cores on a machine
-shared with other builds. The runs took the tree before this release's
-unit changes, and the sources of the modules in the table have not changed
-since. Unrouted nets and total negative slack were zero
-in every run in the table. The tiny runs took 7 to 15 minutes each,
-``small.snr_cp_fetch`` 25 minutes and ``small.snr_cp_stats`` 43 minutes.
+Every figure comes from ``make pnr-<run>`` on a machine shared with other
+builds. Unrouted nets and total negative slack were zero in every run in the
+table. The first twelve rows ran with four cores on the tree before this
+release's unit changes, and the sources of their modules have not changed
+since. Their times were not kept run by run, but the tiny ones took 7 to 15
+minutes each. The rows below them ran on the tree of this release with two
+or three cores (``SYN_CORES``).
 
-The other runs that were started did not finish:
+Runs that were started and did not finish:
 
-* ``small.snr_dma_rd`` (19,000 cells) was killed by the kernel for memory in
-  detailed routing at 5.6 GB, with 1,017 violations left at 30% of the first
-  pass.
-* ``small.snr_cp_ctx`` stopped in CTS on the earlier SDC (see Constraints).
-  Its second attempt passed and is in the table.
-* ``small.snr_tvt_scan`` (6,324 port bits) and ``small.snr_ram_sp`` (a macro
-  taller than the core) stopped in floorplan or pin placement before their
-  core utilization was set per run. ``small.snr_ram_sp`` passed on its
-  second attempt. ``small.snr_reset_sync`` first stopped in
-  detailed placement for the same reason and passed with a larger core.
-* ``small.snr_cp_seq`` was stopped in floorplan when the SDC changed.
-
-The DMA control and address generator and the RAM wrapper then passed, as
-the table shows. The overlap scan, the register file and the sequencer were
-still running or queued when this release was cut, and their results are
-not recorded. The GEMM, vector, optimizer, scratchpad and DMA data-path runs were
-left for the RTL that is being changed in those units.
+* ``small.snr_dma_rd`` was killed by the kernel for memory in detailed
+  routing at 5.6 GB on an earlier tree, with 1,017 violations left at 30% of
+  the first pass. On this release's tree we stopped it at 5.1 GB in the first
+  tenth of that pass, because the machine had less than 2 GB left.
+* ``small.snr_cp_regs`` and ``small.snr_cp_seq`` were stopped for the same
+  reason in detailed routing, at 4.0 GB and 7.3 GB.
+* On earlier trees, ``small.snr_cp_ctx`` stopped in CTS on the earlier SDC
+  (see Constraints), ``small.snr_tvt_scan`` (6,324 port bits),
+  ``small.snr_ram_sp`` (a macro taller than the core) and
+  ``small.snr_reset_sync`` stopped in floorplan, pin placement or detailed
+  placement before their core utilization was set per run, and
+  ``small.snr_cp_seq`` was stopped in floorplan when the SDC changed. The
+  first, third and fourth then passed, as the table shows.
 
 Gate-level checks
 -----------------
