@@ -199,9 +199,8 @@ build's parameters or at the reduced sizes given in
 - Layout: 14 of the 55 runs of `PNR_RUNS` pass, and the other leaf runs
   were still queued or running. The runs over 40,000 cells (the array and
   the GEMM at ARRAY = 2, the vector lane, `snr_vec_rd` and every parent but
-  the stager) were not started for memory, so no routed run holds
-  `snr_vec_rd`, `snr_array`, a parent other than the stager, or the
-  top-level glue.
+  the stager) were not started for memory. No routed run holds
+  `snr_vec_rd`, `snr_array`, a parent or the top-level glue yet.
 - The gate-level top-level test (`make gate-test`) has not run. Its
   Verilator build of the small netlist was killed for memory at 7.5 GB
   beside layouts, and a second, module-by-module build reached 16 GB and
