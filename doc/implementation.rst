@@ -342,14 +342,15 @@ run                            size                 modules inside
 The top module ``snr_npu_top`` itself (about 2,700 cells of glue between the
 units) lies in no run.
 
-Layout memory grows with the cells, and the build machine is shared. In
-detailed routing with three threads, ``small.snr_dma_rd`` (19,551 cells)
-held 5.1 GB in the first tenth of its first pass, and
-``small.snr_cp_regs`` (8,220 cells) held 4.0 GB. We therefore synthesized
-every run that might be large with ``make synth-<run>`` before queueing it.
-The runs over 20,000 cells were laid out one at a time, and the runs over
-40,000 cells were not started. The figures below come from synthesis, with
-the slack at WC before placement.
+Layout memory grows with the cells and with the router's threads, and the
+build machine is shared. In detailed routing with three threads,
+``small.snr_dma_rd`` (19,551 cells after synthesis) held 5.1 GB in the
+first tenth of its first pass, and ``small.snr_cp_regs`` (8,220 cells) held
+4.0 GB. With two threads, ``small.snr_cp_regs`` peaked at 3.5 GB. Before
+queueing the runs that might be large, we synthesized them alone with
+``make synth-<run>``. The runs over 20,000 cells were laid out one at a
+time, and the runs over 40,000 cells were not started. The figures below
+come from synthesis, with the slack at WC before placement.
 
 =========================  =======  ======  ======  ========
 run                        cells    flops   macros  WNS (ps)
@@ -408,6 +409,7 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_ram_sp``       2,004    0      +1,716.3  +68.4     +1,819.4  +29.1     pass
 ``small.snr_opt_sq``       5,737    0      +556.5    +90.1     +1,413.2  +32.9     pass    25
 ``small.snr_gemm_skid``    1,409    0      +1,565.0  +40.2     +1,814.3  +4.8      pass    12
+``small.snr_cp_regs``      10,855   0      +818.6    +51.1     +1,014.1  +27.7     pass    70
 =========================  =======  =====  ========  ========  ========  ========  ======  =======
 
 Every figure comes from ``make pnr-<run>`` on a machine shared with other
@@ -425,7 +427,8 @@ Runs that were started and did not finish:
   the first pass. On this release's tree we stopped it at 5.1 GB in the first
   tenth of that pass, because the machine had less than 2 GB left.
 * ``small.snr_cp_regs`` and ``small.snr_cp_seq`` were stopped for the same
-  reason in detailed routing, at 4.0 GB and 7.3 GB.
+  reason in detailed routing, at 4.0 GB and 7.3 GB with three threads.
+  ``small.snr_cp_regs`` passed when run again with two.
 * On earlier trees, ``small.snr_cp_ctx`` stopped in CTS on the earlier SDC
   (see Constraints), ``small.snr_tvt_scan`` (6,324 port bits),
   ``small.snr_ram_sp`` (a macro taller than the core) and
