@@ -410,6 +410,8 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_opt_sq``       5,737    0      +556.5    +90.1     +1,413.2  +32.9     pass    25
 ``small.snr_gemm_skid``    1,409    0      +1,565.0  +40.2     +1,814.3  +4.8      pass    12
 ``small.snr_cp_regs``      10,855   0      +818.6    +51.1     +1,014.1  +27.7     pass    70
+``small.snr_dma_rd``       20,652   0      +662.2    +44.9     +933.9    +28.1     pass    84
+``small.snr_spad_slice``   6,281    0      +1,306.9  +41.9     +1,696.8  +38.3     pass    26
 =========================  =======  =====  ========  ========  ========  ========  ======  =======
 
 Every figure comes from ``make pnr-<run>`` on a machine shared with other
@@ -425,7 +427,8 @@ Runs that were started and did not finish:
 * ``small.snr_dma_rd`` was killed by the kernel for memory in detailed
   routing at 5.6 GB on an earlier tree, with 1,017 violations left at 30% of
   the first pass. On this release's tree we stopped it at 5.1 GB in the first
-  tenth of that pass, because the machine had less than 2 GB left.
+  tenth of that pass, because the machine had less than 2 GB left. It passed
+  on the third attempt.
 * ``small.snr_cp_regs`` and ``small.snr_cp_seq`` were stopped for the same
   reason in detailed routing, at 4.0 GB and 7.3 GB with three threads.
   ``small.snr_cp_regs`` passed when run again with two.
@@ -489,7 +492,17 @@ What was not run
   current commands on that netlist. The target was not run again from a
   clean folder, and the large build has not been timed flat.
 * ``make synth`` and ``make pnr`` as whole targets.
-* Most layout runs of ``PNR_RUNS``, every parent run, and so no layout of a
-  top-level unit or of the top. The table above lists what finished.
+* The layout runs that had not finished when this was written.
+  ``small.snr_cp_seq`` and ``small.snr_spad_fence`` were running, and the
+  queue held the stager at ARRAY = 2, the overlap scan, the DMA write
+  engine, the optimizer lane, the vector write assembler and normalizer,
+  and the remaining leaves of the GEMM, vector unit, optimizer, scratchpad
+  and DMA.
+* The runs over 40,000 cells: ``small.snr_vec_rd``, ``small.snr_vec_lane``,
+  ``small.snr_array.a2``, ``small.snr_gemm.a2`` and the parents
+  ``small.snr_dma``, ``small.snr_tvt``, ``small.snr_cp``,
+  ``small.snr_spad.s16k``, ``small.snr_opt`` and ``small.snr_vec.l2``.
+  No routed run therefore holds ``snr_vec_rd``, ``snr_array``, a parent or
+  the top module.
 * ``make gate-test`` (see above), and so ``make gate`` as a whole.
 * Hold and the routed checks of the large build, which has no layout run.
