@@ -144,7 +144,7 @@ mutants, formal and coverage.
 | large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +916.7 ps, 4,996,503 cells, 464,434 flops (+707.9 ps before the scratchpad request slices) | `make synth-large` |
 | gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after | `make gate-reset` |
 | gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 (GEMM, vector, optimizer and commit ops, 8,280 cycles) | `make gate-test` |
-| modules routed at WC and BC | every net routed, no DRC, no negative slack | 12 of 49 runs pass, worst setup +44.1 ps (DMA address generator) | `make pnr-<run>` |
+| modules routed at WC and BC | every net routed, no DRC, no negative slack | 17 of 55 runs pass, worst setup +44.1 ps (DMA address generator) | `make pnr-<run>` |
 
 Before the scratchpad request slices, the worst paths of both builds
 crossed the scratchpad arbiter. With the slices, the small build's worst
@@ -158,7 +158,7 @@ DMA bandwidth, vector and optimizer rates are in `doc/dma.rst`,
 `doc/vector_unit.rst` and `doc/optimizer.rst`, and the synthesis and
 layout figures with what was not run in `doc/implementation.rst`.
 
-Layout runs module by module. `PNR_RUNS` in the Makefile lists 49 runs that
+Layout runs module by module. `PNR_RUNS` in the Makefile lists 55 runs that
 together hold every RTL module except the top-level glue, at the small
 build's parameters or at the reduced sizes given in
 `doc/implementation.rst`.
@@ -201,9 +201,11 @@ build's parameters or at the reduced sizes given in
   1,269,725 cells and from 155,325 to 150,211 flops: the array lost a third
   of its flops and the optimizer a quarter, but the vector unit's per-row
   scalar slots and the scratchpad request slices added cells.
-- Layout: 12 of the 49 runs of `PNR_RUNS` pass. `small.snr_dma_rd` ran out
-  of memory in detailed routing, and the whole units, the GEMM at ARRAY = 2
-  and the top-level glue were not laid out.
+- Layout: 17 of the 55 runs of `PNR_RUNS` pass, and the other runs under
+  40,000 cells were still queued or running. The runs over 40,000 cells (the array and
+  the GEMM at ARRAY = 2, the vector lane, `snr_vec_rd` and every parent but
+  the stager) were not started for memory. No routed run holds
+  `snr_vec_rd`, `snr_array`, a parent or the top-level glue yet.
 - The version table's hierarchical layout (`small.snr_tvt.hier`, with its
   overlap scan placed as a macro) stopped twice in the scan's detailed
   routing, for memory on the shared build machine. The flow's hierarchical
