@@ -508,3 +508,14 @@ and every step matched the model bit for bit, inference jobs included, at
 1,628,000 to 1,630,000 cycles a step (32.6 M cycles in all). The first
 inference load came 96 to 415 cycles after its doorbell. The twenty steps
 of the program before the reordering matched in full as well.
+
+We ran ``make train20`` again on the RTL with the scratchpad request slices
+and the throughput changes of the GEMM, vector unit, optimizer and DMA, with
+the same program. Every step matched the model bit for bit again, with the
+same losses, at 1,545,600 to 1,547,900 cycles a step (30.9 M cycles in
+all). DMA busy rose to 79.8% of the step and MAC active to 36.4%, with the
+same 15.2 MB at 12.3 bytes per DMA busy cycle, so the DMA still sets the
+step. The first inference load came 101 to 400 cycles after its doorbell.
+That run took the tree before the flop arrays moved onto register-file
+macros and before the two vector path fixes of ``doc/implementation.rst``,
+which keep every cycle count of the unit and top-level tests.

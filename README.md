@@ -131,10 +131,10 @@ mutants, formal and coverage.
 | DMA, 16 ops of 4 KB one after another, latency 50 and 200 | near 16 bytes a cycle | 12.8 and 8.7 bytes a cycle (see known issues) | `make perf` |
 | optimizer update and accumulate, cycles per 32-element group | about 8 | 8.00 in steady state | `make perf` |
 | vector unit, cycles per element on rows of 64, 256 and 1,024, large build (one chunk a cycle in brackets) | near one chunk a cycle | softmax 0.391, 0.198, 0.190 (0.188); softmax backward 0.196, 0.136, 0.130 (0.125); LayerNorm 0.528, 0.230, 0.223 (0.188); LayerNorm backward 0.384, 0.203, 0.192 (0.125) | `make perf` |
-| cycles of one reference-layer step, large build | no figure in the requirements; the array's own busy time, about 0.7 M, is the floor | 1.63 M cycles (2.46 M before the step program overlapped its units), MAC-active 34.6%, DMA busy 75.8%, on the RTL before this release's unit changes | `make train20` |
+| cycles of one reference-layer step, large build | no figure in the requirements; the array's own busy time, about 0.7 M, is the floor | 1.55 M cycles (1.63 M before this release's unit changes, 2.46 M before the step program overlapped its units), MAC-active 36.4%, DMA busy 79.8% | `make train20` |
 | one step's gradients against NumPy float64, every trainable tensor | at most 2^-7 normalized error | 2^-8.97 at worst (model) | `make grad` |
 | one training step of the mini case (T = 32, D = 64) on the RTL | bit for bit with the model | matches | `make test` (`step_mini`) |
-| twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | 20 of 20 steps match, loss down 41.6%, inference first load 96 to 415 cycles after its doorbell, on the RTL before this release's unit changes | `make train20` |
+| twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | 20 of 20 steps match, loss down 41.6%, inference first load 101 to 400 cycles after its doorbell | `make train20` |
 | random top-level programs of both classes with preemption, aborts, bus errors, configuration writes and reset, small build | every run matches the model | 50 of 50 runs (5 tests, seeds 1 to 10) | `make soak SEEDS=10` |
 | the same, large build | every run matches the model | 30 of 30 runs (5 tests, seeds 1 to 6) | `make soak BUILD=large SEEDS=6` |
 | RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.9% lines, 99.0% branches, 123 of 123 cover statements hit | `make coverage` |
@@ -165,12 +165,13 @@ build's parameters or at the reduced sizes given in
 
 ## Known issues
 
-- A reference-layer step takes 1.63 million cycles on the large build,
+- A reference-layer step takes 1.55 million cycles on the large build,
   against about 0.7 million cycles of array work. The DMA sets it: a step
   moves 15.2 MB (9.0 MB of it activations spilled to memory and read back)
   at about 12.3 bytes per DMA busy cycle. The step and the twenty-step run
-  were measured on the RTL before the scratchpad request slices and the
-  unit throughput changes of this release.
+  were measured on the tree before the flop arrays moved onto register-file
+  macros and the two vector path fixes, which keep every cycle count of the
+  unit and top-level tests.
 - The command processor gives the DMA one op at a time and a store answers
   only at its last write response, so a load and a store never overlap
   (15.9 bytes a cycle in all instead of 16 each way) and each op waits out
