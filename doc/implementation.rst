@@ -412,6 +412,7 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_cp_regs``      10,855   0      +818.6    +51.1     +1,014.1  +27.7     pass    70
 ``small.snr_dma_rd``       20,652   0      +662.2    +44.9     +933.9    +28.1     pass    84
 ``small.snr_spad_slice``   6,281    0      +1,306.9  +41.9     +1,696.8  +38.3     pass    26
+``small.snr_spad_fence``   4,396    0      +946.9    +44.7     +1,066.9  +27.3     pass    10
 =========================  =======  =====  ========  ========  ========  ========  ======  =======
 
 Every figure comes from ``make pnr-<run>`` on a machine shared with other
@@ -493,7 +494,7 @@ What was not run
   clean folder, and the large build has not been timed flat.
 * ``make synth`` and ``make pnr`` as whole targets.
 * The layout runs that had not finished when this was written.
-  ``small.snr_cp_seq`` and ``small.snr_spad_fence`` were running, and the
+  ``small.snr_cp_seq`` and ``small.snr_pe`` were running, and the
   queue held the stager at ARRAY = 2, the overlap scan, the DMA write
   engine, the optimizer lane, the vector write assembler and normalizer,
   and the remaining leaves of the GEMM, vector unit, optimizer, scratchpad

@@ -142,7 +142,7 @@ mutants, formal and coverage.
 | small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,251.7 ps, 1,269,725 cells, 150,211 flops (+577.9 ps before the scratchpad request slices) | `make synth-small` |
 | large build, synthesis at WC, whole | no negative slack at 3,125 ps | +707.9 ps, 4,931,007 cells, 493,515 flops (RTL before the slices) | `make synth-large` |
 | gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after | `make gate-reset` |
-| modules routed at WC and BC | every net routed, no DRC, no negative slack | 17 of 55 runs pass, worst setup +44.1 ps (DMA address generator) | `make pnr-<run>` |
+| modules routed at WC and BC | every net routed, no DRC, no negative slack | 18 of 55 runs pass, worst setup +44.1 ps (DMA address generator) | `make pnr-<run>` |
 
 The large-build synthesis ran on the RTL before the scratchpad request
 slices and the area work, and its worst paths crossed the scratchpad
@@ -196,7 +196,7 @@ build's parameters or at the reduced sizes given in
   1,269,725 cells and from 155,325 to 150,211 flops: the array lost a third
   of its flops and the optimizer a quarter, but the vector unit's per-row
   scalar slots and the scratchpad request slices added cells.
-- Layout: 17 of the 55 runs of `PNR_RUNS` pass, and the other runs under
+- Layout: 18 of the 55 runs of `PNR_RUNS` pass, and the other runs under
   40,000 cells were still queued or running. The runs over 40,000 cells (the array and
   the GEMM at ARRAY = 2, the vector lane, `snr_vec_rd` and every parent but
   the stager) were not started for memory. No routed run holds
