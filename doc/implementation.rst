@@ -517,6 +517,7 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_dma_rd``       20,652   0      +662.2    +44.9     +933.9    +28.1     pass    84
 ``small.snr_spad_slice``   6,281    0      +1,306.9  +41.9     +1,696.8  +38.3     pass    26
 ``small.snr_spad_fence``   4,396    0      +946.9    +44.7     +1,066.9  +27.3     pass    10
+``small.snr_pe``           2,780    0      +989.6    +44.3     +1,609.2  +28.9     pass    12
 =========================  =======  =====  ========  ========  ========  ========  ======  =======
 
 Every figure comes from ``make pnr-<run>`` on a machine shared with other
@@ -780,7 +781,7 @@ What was not run
   Liberty models (see Synthesis).
 * ``make pnr`` as a whole target.
 * The layout runs that had not finished when this was written.
-  ``small.snr_cp_seq`` and ``small.snr_pe`` were running, and the
+  ``small.snr_cp_seq`` was running, and the
   queue held the stager at ARRAY = 2, the overlap scan, the DMA write
   engine, the optimizer lane, the vector write assembler and normalizer,
   and the remaining leaves of the GEMM, vector unit, optimizer, scratchpad
