@@ -52,7 +52,10 @@ lines. The top module is `snr_npu_top`.
   programs in scratchpad with LOOP and argument registers, per-class
   wait-mask scoreboards, preemption of training by inference at work-unit
   boundaries with resume from the recorded index, COMMIT with write drain and
-  a one-cycle flip, abort, error capture and statistics counters.
+  a one-cycle flip, abort, error capture, 64-bit statistics of unit busy
+  time per class, bus and scratchpad waits and bytes moved, with freeze,
+  the program position of each class and the largest first-data latency
+  of an inference job.
 - Tensor version table with 64 entries, versioned and scratch kinds, overlap
   checks, per-class resolution, inference pin, flip and discard.
 - DMA with 2-D strided moves in both directions, INCR bursts that never cross
@@ -251,8 +254,11 @@ build's parameters or at the reduced sizes given in
 - The DMA store's line queue covers 32 cycles of scratchpad read latency,
   and bank conflicts can stretch a read to about 41, so a store runs below
   16 bytes a cycle while heavy conflicts last.
-- Statistics and register polish beyond the counters listed in
-  `doc/interface.rst` are not built.
+- The statistics set of `doc/interface.rst` (27 counters, the program
+  context registers, `STATS_FREEZE` and `INFER_LATENCY_MAX`) replaced the
+  units' own busy and byte counters. The `make perf` and `make train20`
+  figures above were measured before that, from the units' busy signals,
+  and were not measured again with the `BUSY` counters.
 
 ## Documents
 
