@@ -409,6 +409,15 @@ Test plan
        preload landing while an inference job stores twelve 4 KB rows.
        Memory and registers must match the model.
      - bank conflicts of the port pairs that whole programs seldom reach
+   * - ``stats_counters``
+     - small
+     - Jobs of both classes with GEMM, vector, optimizer, loads and stores,
+       a preemption of a looping GEMM, a commit, a discard, an abort and a
+       failed inference job, under random latency and backpressure. Every
+       counter, ``INFER_LATENCY_MAX``, the context registers and
+       ``VERSION`` against the model or the independent count, frozen and
+       live, then clear, freeze and the unlisted statistics offsets.
+     - clear while frozen, inference job with no data burst
 
 Every top-level build also carries the array's enable checkers
 (``snr_array_chk``, ``snr_pe_chk``, ``snr_requant_chk``, and the ring and
@@ -449,8 +458,55 @@ With it, ``make coverage`` hits all 51.
 runs one op at a time and holds an op's answer until its writes have left
 their slice.
 
+Statistics and context registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model predicts the counters that follow from the programs alone:
+``TILES``, ``COMMITS``, ``DISCARDS``, ``JOBS_TRAIN``, ``JOBS_INFER``,
+``BYTES_LOADED`` and ``BYTES_STORED`` (16 bytes for every beat of a row,
+which is exact because addresses are 16-byte aligned), and
+``PREEMPTIONS`` where the test tells the model the order in which the jobs
+started. It also gives ``VERSION``, and the context registers at job ends
+and at points where a test holds a job still. The harness compares the
+program-level counters with the model at the end of every test.
+
+The cycle-level counters have an independent count in the testbench
+(``stats_probe``). It keeps one record per cycle and counts any window, so
+a test can follow the register timing of the specification: a value read
+in read cycle R holds the counted events up to cycle R - 2, a clear or a
+freeze applies from its write cycle, and read and write cycles are taken
+from the cycle in which ``RVALID`` or ``BVALID`` rises.
+
+* ``CYCLES``, ``AXI_RD_WAIT`` and ``AXI_WR_WAIT`` come from the AXI4 pins
+  as the memory model drives and samples them. The probe tracks open
+  bursts itself.
+* ``BYTES_LOADED`` and ``BYTES_STORED`` are counted from the R and W
+  handshakes of data bursts and must also equal the model. A burst is a
+  control burst when it touches a ring or the program images, and a data
+  burst otherwise, so a test keeps its data away from those ranges.
+* ``SPAD_WAIT_*`` and ``BUSY_c_u`` come from ``snr_stats_mon``, a monitor
+  in ``dv/tb`` that the top-level build binds into ``snr_npu_top``. It sees
+  only the signals between the units: the scratchpad request valid and
+  ready of every port, and the op handshake, the class and the answer after
+  the write fence of every unit. It keeps a queue of the classes of the ops
+  each unit holds and reports one event word a cycle through DPI. It never
+  reads a counter or any state inside a unit.
+* ``INFER_LATENCY_MAX`` is the largest first-data latency of the
+  inference jobs whose first data burst was counted. Each job of the test
+  is rung on an idle inference class and reads its own address range, so
+  its eligible cycle is the ``BVALID`` rise of its tail write and its first
+  data burst is found by address.
+
+``MAC_ACTIVE`` is not fixed per op by the specification. The test checks it
+against bounds from the GEMM shapes: at most ``ARRAY`` rows and at least
+the tile's own rows for each K-step of each tile.
+
+A high word is latched by the low-word read, but no counter in a test
+reaches 2^32, so every high word reads 0 and the latch is checked only for
+reading 0 before any low read and after a clear.
+
 Random programs
----------------
+~~~~~~~~~~~~~~~
 
 The directed tests build one scenario each. The random tests
 (``dv/tb/rand_program.*``, ``dv/tb/test_random.cpp``) run generated programs

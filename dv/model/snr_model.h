@@ -23,6 +23,8 @@ constexpr uint32_t kNoOpIndex = 0xFFFF;
 constexpr uint64_t kAxiAddrMask = (uint64_t(1) << 40) - 1;
 constexpr uint32_t kTableMagic = 0x54424C53;
 constexpr uint32_t kIdValue = 0x534E5231;
+constexpr uint32_t kVersionValue = 0x0100;  // major 1, minor 0
+constexpr uint32_t kNumUnits = 5;  // DMA load, GEMM, vector, optimizer, DMA store
 
 struct Build {
   uint32_t array;
@@ -156,24 +158,39 @@ constexpr uint32_t NORM_LO = 0x108;
 constexpr uint32_t NORM_HI = 0x10C;
 constexpr uint32_t STEP_FLAGS = 0x110;
 constexpr uint32_t TABLE_STATUS = 0x114;
+constexpr uint32_t VERSION = 0x008;
+constexpr uint32_t TRAIN_CTX = 0x120;  // context block of class c at TRAIN_CTX + 8 * c
+constexpr uint32_t TRAIN_LOOP = 0x124;
+constexpr uint32_t INFER_CTX = 0x128;
+constexpr uint32_t INFER_LOOP = 0x12C;
 constexpr uint32_t STATS = 0x200;  // counter i at STATS + 8 * i
+constexpr uint32_t INFER_LATENCY_MAX = 0x2E0;
+constexpr uint32_t STATS_FREEZE = 0x2F8;
 constexpr uint32_t STATS_CLEAR = 0x2FC;
 }  // namespace reg
 
 enum Stat : uint32_t {
   STAT_CYCLES = 0,
-  STAT_DMA_BUSY,
-  STAT_GEMM_BUSY,
-  STAT_VEC_BUSY,
-  STAT_OPT_BUSY,
   STAT_MAC_ACTIVE,
   STAT_TILES,
   STAT_PREEMPTIONS,
   STAT_COMMITS,
   STAT_DISCARDS,
-  STAT_DMA_BYTES,
-  STAT_COUNT
+  STAT_JOBS_TRAIN,
+  STAT_JOBS_INFER,
+  STAT_BYTES_LOADED,
+  STAT_BYTES_STORED,
+  STAT_AXI_RD_WAIT,
+  STAT_AXI_WR_WAIT,
+  STAT_SPAD_WAIT,  // requester group g at STAT_SPAD_WAIT + g
+  STAT_BUSY = STAT_SPAD_WAIT + 5,  // class c, unit u at STAT_BUSY + 5 * c + u
+  STAT_COUNT = STAT_BUSY + 2 * kNumUnits
 };
+
+enum SpadGroup : uint32_t { GROUP_GEMM = 0, GROUP_VEC, GROUP_OPT, GROUP_DMA, GROUP_CP };
+enum Unit : uint32_t { UNIT_LOAD = 0, UNIT_GEMM, UNIT_VEC, UNIT_OPT, UNIT_STORE };
+
+constexpr uint32_t stat_busy(unsigned cls, unsigned unit) { return STAT_BUSY + kNumUnits * cls + unit; }
 
 // True for counters that depend on timing and are never compared with the model.
 bool stat_is_timing(uint32_t index);
@@ -453,6 +470,7 @@ struct Job {
   std::array<uint32_t, kNumArgs> args{};
   std::array<bool, 2> loop_busy{};
   std::array<uint32_t, 2> loop_value{};
+  uint32_t ctx_index = kNoOpIndex;  // next op to issue, or the op that ended the job
   uint32_t win_base = 0;
   uint32_t win_limit = 0;
 };
@@ -485,6 +503,11 @@ class Model {
   Config shadow;  // CFG_*
   Config active;  // ACT_*, read by the optimizer
   std::array<uint64_t, STAT_COUNT> stats{};
+  bool stats_frozen = false;  // STATS_FREEZE[0]
+  uint64_t infer_latency_max = 0;  // timing, set by a test that measures it
+  // TRAIN_CTX or INFER_CTX and the loop register of one class.
+  uint32_t ctx_word(Class cls) const;
+  uint32_t loop_word(Class cls) const;
 
   // Executes one unit op line (DMA, GEMM, VEC, OPT) with its arguments
   // applied, so a DMA op ignores mflags[1]. DMA ops use the memory and tensor
@@ -571,6 +594,9 @@ class Model {
                   JobRecord* record);
   void discard_dirty();
   void record_error(Class cls, uint8_t err, uint32_t op_index);
+  void count(Stat index, uint64_t amount = 1) {
+    if (!stats_frozen) stats[index] += amount;
+  }
   void ring_write(Class cls, uint32_t field, uint32_t value, uint32_t mask);
   bool job_active_any() const { return job[0].active || job[1].active; }
 

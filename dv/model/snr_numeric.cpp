@@ -400,7 +400,11 @@ bool stat_is_timing(uint32_t index) {
     case STAT_TILES:
     case STAT_COMMITS:
     case STAT_DISCARDS:
-    case STAT_DMA_BYTES:
+    case STAT_JOBS_TRAIN:
+    case STAT_JOBS_INFER:
+    case STAT_BYTES_LOADED:
+    case STAT_BYTES_STORED:
+    case stat_busy(CLS_INFER, UNIT_OPT):
       return false;
     default:
       return true;

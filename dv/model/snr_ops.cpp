@@ -147,7 +147,7 @@ OpResult Model::exec_dma(const uint8_t* line, Class cls, uint32_t wb, uint32_t w
       }
       std::memcpy(&spad[spad_byte], buffer.data(), buffer.size());
     }
-    stats[STAT_DMA_BYTES] += (uint64_t(op.row_bytes) + 15) / 16 * 16;  // whole bus beats
+    count(store ? STAT_BYTES_STORED : STAT_BYTES_LOADED, (uint64_t(op.row_bytes) + 15) / 16 * 16);  // whole beats
   }
   r.next = last;
   return r;
@@ -222,7 +222,7 @@ OpResult Model::exec_gemm(const uint8_t* line, Class cls, uint32_t wb, uint32_t 
         spad_put(row_byte + uint64_t(n) * out_bytes, op.out_fmt, value);
       }
     }
-    stats[STAT_TILES]++;
+    count(STAT_TILES);
   }
   r.next = last;
 

@@ -153,6 +153,8 @@ void Model::reset() {
   active = Config{};
   stats.fill(0);
   stat_hi_latch_.fill(0);
+  stats_frozen = false;
+  infer_latency_max = 0;
   tt.fill(TtEntry{});
   pin = 0;
   ring.fill(Ring{});
@@ -313,6 +315,27 @@ RegResp Model::reg_read(uint32_t offset) {
     case reg::BUILD:
       r.data = build.array | (build.vec_lanes << 8) | (log2_u32(build.lines()) << 16);
       break;
+    case reg::VERSION:
+      r.data = kVersionValue;
+      break;
+    case reg::TRAIN_CTX:
+      r.data = ctx_word(CLS_TRAIN);
+      break;
+    case reg::TRAIN_LOOP:
+      r.data = loop_word(CLS_TRAIN);
+      break;
+    case reg::INFER_CTX:
+      r.data = ctx_word(CLS_INFER);
+      break;
+    case reg::INFER_LOOP:
+      r.data = loop_word(CLS_INFER);
+      break;
+    case reg::INFER_LATENCY_MAX:
+      r.data = uint32_t(infer_latency_max);
+      break;
+    case reg::STATS_FREEZE:
+      r.data = stats_frozen ? 1 : 0;
+      break;
     case reg::IRQ_STATUS:
       r.data = irq_status_;
       break;
@@ -465,6 +488,15 @@ RegResp Model::reg_write(uint32_t offset, uint32_t data, uint8_t strb) {
     case reg::NORM_HI:
     case reg::STEP_FLAGS:
     case reg::TABLE_STATUS:
+    case reg::VERSION:
+    case reg::TRAIN_CTX:
+    case reg::TRAIN_LOOP:
+    case reg::INFER_CTX:
+    case reg::INFER_LOOP:
+    case reg::INFER_LATENCY_MAX:
+      break;
+    case reg::STATS_FREEZE:
+      if (mask & 1) stats_frozen = (data & 1) != 0;
       break;
     case reg::IRQ_STATUS:
       irq_status_ &= ~(data & mask & 0xF);
@@ -523,6 +555,7 @@ RegResp Model::reg_write(uint32_t offset, uint32_t data, uint8_t strb) {
     case reg::STATS_CLEAR:
       stats.fill(0);
       stat_hi_latch_.fill(0);
+      infer_latency_max = 0;
       break;
     default:
       r.slverr = true;
@@ -558,6 +591,7 @@ bool Model::start_job(Class cls) {
   j = Job{};
   j.active = true;
   j.desc_addr = rg.slot_addr(rg.head);
+  if (cls == CLS_INFER && job[CLS_TRAIN].active) count(STAT_PREEMPTIONS);
   uint8_t bytes[64];
   if (!mem_read_bursts(j.desc_addr, 64, bytes)) {
     step.rd_err[cls] = true;
@@ -566,6 +600,7 @@ bool Model::start_job(Class cls) {
   }
   j.desc = decode_descriptor(bytes);
   j.args = j.desc.args;
+  j.ctx_index = 0;
 
   // class start actions
   if (cls == CLS_TRAIN) {
@@ -593,12 +628,14 @@ bool Model::start_job(Class cls) {
   if (j.desc.preload_ops != 0) {
     if (!lines_in_window(j.desc.prog_line, 1, 0, j.desc.preload_ops, j.win_base, j.win_limit)) {
       j.start_err = ERR_PRELOAD;
+      j.ctx_index = kNoOpIndex;
       return true;
     }
     std::vector<uint8_t> image(size_t(j.desc.preload_ops) * kLineBytes);
     if (!mem_read_bursts(j.desc.preload_addr, image.size(), image.data())) {
       step.rd_err[cls] = true;
       j.start_err = ERR_RD_RESP;
+      j.ctx_index = kNoOpIndex;
       return true;
     }
     std::memcpy(&spad[uint64_t(j.desc.prog_line) * kLineBytes], image.data(), image.size());
@@ -613,10 +650,10 @@ void Model::finish_job(Class cls, uint8_t outcome, uint8_t err, uint32_t op_inde
   // step outcome
   if (cls == CLS_TRAIN) {
     if (outcome != OUT_COMMITTED) discard_dirty();
-    if (outcome == OUT_COMMITTED) stats[STAT_COMMITS]++;
-    if (outcome == OUT_DISCARDED || outcome == OUT_ABORTED || outcome == OUT_ERROR)
-      stats[STAT_DISCARDS]++;
+    if (outcome == OUT_COMMITTED) count(STAT_COMMITS);
+    if (outcome == OUT_DISCARDED || outcome == OUT_ABORTED || outcome == OUT_ERROR) count(STAT_DISCARDS);
   }
+  count(cls == CLS_TRAIN ? STAT_JOBS_TRAIN : STAT_JOBS_INFER);
   if (outcome == OUT_ERROR) record_error(cls, err, op_index);
 
   // status word, written back before the head moves
@@ -676,6 +713,7 @@ bool Model::run_job(Class cls, JobRecord* record) {
   uint32_t pc = 0;
   uint64_t executed = 0;
   for (;;) {
+    j.ctx_index = pc;
     if (cls == CLS_TRAIN && abort_pending_ && executed >= abort_after_ops_) {
       finish_job(cls, OUT_ABORTED, ERR_NONE, kNoOpIndex, uint32_t(executed), record);
       return true;
@@ -783,6 +821,16 @@ bool Model::run_job(Class cls, JobRecord* record) {
     }
     pc++;
   }
+}
+
+uint32_t Model::ctx_word(Class cls) const {
+  const Job& j = job[cls];
+  return (j.ctx_index & 0xFFFF) | (j.loop_busy[0] ? 1u << 16 : 0) | (j.loop_busy[1] ? 1u << 17 : 0);
+}
+
+uint32_t Model::loop_word(Class cls) const {
+  const Job& j = job[cls];
+  return (j.loop_value[0] & 0xFFFF) | (j.loop_value[1] & 0xFFFF) << 16;
 }
 
 void Model::run_all() {

@@ -17,6 +17,7 @@ BIN       := $(OUT)/obj/snr_tb
 FILELIST  := $(SNR_ROOT)/rtl/snr_npu_$(BUILD).f
 CHECKLIST := $(SNR_ROOT)/rtl/snr_npu_check.f
 TOP_SV    := $(SNR_ROOT)/rtl/top/snr_npu_top.sv
+MONITOR   := $(TB_DIR)/snr_stats_mon.sv
 
 # The top is added here until the file list names it.
 TOP_EXTRA := $(if $(shell grep -s 'snr_npu_top\.sv' $(FILELIST)),,$(TOP_SV))
@@ -27,7 +28,7 @@ MODEL_SRCS := $(filter-out %_test.cpp %test_%.cpp %main.cpp,$(wildcard $(SNR_ROO
 STEP_SRCS  := $(addprefix $(SNR_ROOT)/dv/step/,step_case.cpp step_builder.cpp step_program.cpp)
 TB_HDRS    := $(wildcard $(TB_DIR)/*.h) $(SNR_ROOT)/sw/snr_npu_regs.h $(wildcard $(SNR_ROOT)/dv/model/*.h) \
               $(wildcard $(SNR_ROOT)/dv/step/*.h)
-RTL_SRCS   := $(wildcard $(SNR_ROOT)/rtl/*/*.sv) $(FILELIST) $(CHECKLIST)
+RTL_SRCS   := $(wildcard $(SNR_ROOT)/rtl/*/*.sv) $(FILELIST) $(CHECKLIST) $(MONITOR)
 
 CFLAGS := -O2 -std=c++17 -I$(TB_DIR) -I$(SNR_ROOT)/sw -I$(SNR_ROOT)/dv/model -I$(SNR_ROOT)/dv/step \
           -DSNR_TB_ARRAY=$(call param,ARRAY) -DSNR_TB_SPAD_BYTES=$(call param,SPAD_BYTES) \
@@ -43,7 +44,7 @@ build: $(BIN)
 $(BIN): $(TB_SRCS) $(MODEL_SRCS) $(STEP_SRCS) $(TB_HDRS) $(RTL_SRCS)
 	@mkdir -p $(OUT)
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -Wno-fatal \
-	  --top-module snr_npu_top -F $(FILELIST) -F $(CHECKLIST) $(TOP_EXTRA) \
+	  --top-module snr_npu_top -F $(FILELIST) -F $(CHECKLIST) $(TOP_EXTRA) $(MONITOR) \
 	  -Mdir $(OUT)/obj -o snr_tb -CFLAGS "$(CFLAGS)" $(TB_SRCS) $(MODEL_SRCS) $(STEP_SRCS)
 
 list: $(BIN)

@@ -30,6 +30,7 @@ void AxilDriver::start_next() {
   addr_done_ = false;
   data_done_ = false;
   current_.issue_cycle = 0;
+  current_.response_cycle = 0;
   addr_wait_ = delay();
   data_wait_ = delay();
   resp_wait_ = delay();
@@ -91,6 +92,8 @@ void AxilDriver::clock(const AxilRsp& rsp, bool rst_n) {
   if (rsp.bvalid && !write_open) violation("BVALID without an accepted write address and data");
 
   // HANDSHAKES
+  if (active_ && current_.response_cycle == 0 && ((rsp.bvalid && write_open) || (rsp.rvalid && read_open)))
+    current_.response_cycle = cycle_;
   if (active_) {
     if (current_.write) {
       if (out_.awvalid && rsp.awready) {

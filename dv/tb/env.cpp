@@ -152,6 +152,7 @@ void Env::step(uint64_t cycles) {
     eval_half();
     axil.clock(lrsp, rst_n_);
     mem.clock(mreq, rst_n_);
+    if (on_axi) on_axi(mreq, mrsp, rst_n_);
 
     // IRQ MONITOR
     const bool power_on = cycle_ < kPowerOnQuiet;

@@ -56,6 +56,8 @@ class Env {
   bool irq() const { return irq_; }
   const std::vector<IrqEdge>& irq_log() const { return irq_log_; }
   std::function<void()> on_cycle;  // called after every clock edge
+  // Called at every clock edge with the AXI4 pins as sampled for that cycle.
+  std::function<void(const AxiReq&, const AxiRsp&, bool rst_n)> on_axi;
 
  private:
   void eval_half();

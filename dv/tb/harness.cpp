@@ -86,6 +86,7 @@ void Harness::reset(unsigned cycles) {
 void Harness::reg_write(uint32_t offset, uint32_t value, uint32_t strb) {
   const AxilAccess done = env.access(true, offset, value, strb);
   last_write_cycle_ = done.accept_cycle;
+  last_write_response_ = done.response_cycle;
   const snr::RegResp want = model.reg_write(offset, value, static_cast<uint8_t>(strb));
   const unsigned want_resp = want.slverr ? kRespSlvErr : kRespOkay;
   if (done.resp != want_resp) {

@@ -50,6 +50,7 @@ class Harness {
   void reg_write(uint32_t offset, uint32_t value, uint32_t strb = 0xF);
   uint32_t reg_read(uint32_t offset);  // block only
   uint64_t last_write_cycle() const { return last_write_cycle_; }  // address handshake of the last reg_write
+  uint64_t last_write_response() const { return last_write_response_; }  // BVALID rise of the last reg_write
   uint64_t reg_read64(uint32_t lo_offset);
   uint64_t stat(unsigned index);
   void mem_load(uint64_t addr, const void* data, size_t len);
@@ -97,6 +98,7 @@ class Harness {
   std::array<uint32_t, 2> posted_{};
   std::string name_;
   uint64_t last_write_cycle_ = 0;
+  uint64_t last_write_response_ = 0;
 };
 
 // Values for test data.

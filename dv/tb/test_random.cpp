@@ -544,7 +544,7 @@ void Scenario::check_stopped(Tracked& job, const snr::Model& before, const snr::
   }
 
   // tiles and bytes lie between none and what the run without the stop counts
-  for (unsigned index : {snr::STAT_TILES, snr::STAT_DMA_BYTES}) {
+  for (unsigned index : {snr::STAT_TILES, snr::STAT_BYTES_LOADED, snr::STAT_BYTES_STORED}) {
     const int64_t model_part = static_cast<int64_t>(h_.model.stats[index] - before.stats[index]);
     const int64_t full = static_cast<int64_t>(b.stats[index] - before.stats[index]);
     stat_lo_[index] -= model_part;

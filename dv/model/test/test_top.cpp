@@ -138,10 +138,10 @@ void test_registers() {
   CHECK_EQ(Model(kLargeBuild).reg_read(reg::BUILD).data, 0x000F1020);
 
   // unlisted offsets
-  CHECK(m.reg_read(0x008).slverr);
-  CHECK_EQ(m.reg_read(0x008).data, 0);
-  CHECK(m.reg_write(0x008, 1).slverr);
-  CHECK(m.reg_read(0x258).slverr);
+  CHECK(m.reg_read(0x00C).slverr);
+  CHECK_EQ(m.reg_read(0x00C).data, 0);
+  CHECK(m.reg_write(0x00C, 1).slverr);
+  CHECK(m.reg_read(0x2D8).slverr);
   CHECK(m.reg_read(0x118).slverr);
   CHECK(m.reg_read(0x074).slverr);
   CHECK(!m.reg_read(0x254).slverr);
@@ -179,12 +179,12 @@ void test_registers() {
   CHECK(!m.run_job(CLS_TRAIN));
 
   // the high word of a counter is latched by the low word read
-  m.stats[STAT_DMA_BYTES] = 0x100000005ull;
-  CHECK_EQ(b.read(reg::STATS + 8 * STAT_DMA_BYTES), 5);
-  m.stats[STAT_DMA_BYTES] = 0x200000000ull;
-  CHECK_EQ(b.read(reg::STATS + 8 * STAT_DMA_BYTES + 4), 1);
-  CHECK_EQ(b.read(reg::STATS + 8 * STAT_DMA_BYTES), 0);
-  CHECK_EQ(b.read(reg::STATS + 8 * STAT_DMA_BYTES + 4), 2);
+  m.stats[STAT_BYTES_LOADED] = 0x100000005ull;
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_LOADED), 5);
+  m.stats[STAT_BYTES_LOADED] = 0x200000000ull;
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_LOADED + 4), 1);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_LOADED), 0);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_LOADED + 4), 2);
   b.write(reg::STATS_CLEAR, 1);
 
   // tensor table programming results
@@ -253,11 +253,14 @@ void test_commit_and_pin() {
   CHECK_EQ(b.read(reg::INFER_RING + reg::RING_HEAD), 2);  // index 0, wrap bit set
   CHECK_EQ(m.completed.size(), 4);
 
-  // statistics: two commits and 64 bytes on each of 10 data ops
+  // statistics: two commits, 64 bytes on each of 6 loads and 4 stores
   CHECK_EQ(b.read(reg::STATS + 8 * STAT_COMMITS), 2);
   CHECK_EQ(b.read(reg::STATS + 8 * STAT_DISCARDS), 0);
-  CHECK_EQ(b.read(reg::STATS + 8 * STAT_DMA_BYTES), 10 * 64);
-  CHECK_EQ(b.read(reg::STATS + 8 * STAT_DMA_BYTES + 4), 0);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_JOBS_TRAIN), 2);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_JOBS_INFER), 2);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_LOADED), 6 * 64);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_LOADED + 4), 0);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_STORED), 4 * 64);
   b.write(reg::STATS_CLEAR, 0);
   CHECK_EQ(b.read(reg::STATS + 8 * STAT_COMMITS), 0);
 
@@ -489,6 +492,78 @@ void test_loops() {
   CHECK_EQ(b.status_at(i2), (ERR_BAD_OP << 8) | OUT_ERROR);
 }
 
+void test_statistics() {
+  Bench b;
+  Model& m = b.m;
+
+  // reset values and the unlisted offsets of the statistics range
+  CHECK_EQ(b.read(reg::VERSION), 0x100);
+  CHECK_EQ(b.read(reg::TRAIN_CTX), kNoOpIndex);
+  CHECK_EQ(b.read(reg::INFER_CTX), kNoOpIndex);
+  CHECK_EQ(b.read(reg::TRAIN_LOOP), 0);
+  CHECK_EQ(b.read(reg::STATS_FREEZE), 0);
+  for (uint32_t off = reg::STATS + 8 * STAT_COUNT; off < reg::STATS_CLEAR + 4; off += 4) {
+    const bool listed = off == reg::INFER_LATENCY_MAX || off == reg::STATS_FREEZE || off == reg::STATS_CLEAR;
+    CHECK_EQ(m.reg_read(off).slverr, !listed);
+    CHECK_EQ(m.reg_write(off, 0).slverr, !listed);
+  }
+  CHECK(!m.reg_read(reg::STATS + 8 * STAT_COUNT - 4).slverr);
+
+  // a preemption, jobs of both classes
+  uint64_t t0 = b.submit(CLS_TRAIN);
+  uint64_t i0 = b.submit(CLS_INFER);
+  CHECK(m.start_job(CLS_TRAIN));
+  CHECK_EQ(b.read(reg::TRAIN_CTX), 0);
+  CHECK(m.start_job(CLS_INFER));
+  m.run_job(CLS_INFER);
+  m.run_job(CLS_TRAIN);
+  CHECK_EQ(b.status_at(t0), kNone | OUT_COMMITTED);
+  CHECK_EQ(b.status_at(i0), kNone | OUT_DONE);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_PREEMPTIONS), 1);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_JOBS_TRAIN), 1);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_JOBS_INFER), 1);
+  CHECK_EQ(b.read(reg::TRAIN_CTX), 4);  // the COMMIT
+  CHECK_EQ(b.read(reg::INFER_CTX), 2);  // the END
+
+  // an error inside a loop body leaves the counter busy
+  LoopOp loop;
+  loop.hdr.subop = 0;
+  loop.target = 2;
+  loop.count = 3;
+  b.set_infer_program({encode(loop), encode(OpHeader{OPC_END}), bad_op()});
+  uint64_t i1 = b.submit(CLS_INFER, 0);
+  m.run_all();
+  CHECK_EQ(b.status_at(i1), 0x00020000u | (ERR_BAD_OP << 8) | OUT_ERROR);
+  CHECK_EQ(b.read(reg::INFER_CTX), 0x10002u);
+  CHECK_EQ(b.read(reg::INFER_LOOP), 1);
+  CHECK_EQ(b.read(reg::TRAIN_CTX), 4);
+
+  // frozen counters hold, a clear still clears
+  b.write(reg::STATS_FREEZE, 1);
+  CHECK_EQ(b.read(reg::STATS_FREEZE), 1);
+  b.set_infer_program(Bench::inference_read());
+  b.submit(CLS_INFER, 0);
+  m.run_all();
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_JOBS_INFER), 2);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_STORED), 2 * 64);
+  b.write(reg::STATS_CLEAR, 1);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_JOBS_INFER), 0);
+  b.write(reg::STATS_FREEZE, 0);
+  b.submit(CLS_INFER, 0);
+  m.run_all();
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_JOBS_INFER), 1);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_LOADED), 64);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_STORED), 64);
+
+  // a failed preload leaves no op index
+  b.write(reg::INF_WIN_LIMIT, kInferLine + 1);
+  uint64_t i2 = b.submit(CLS_INFER, 0);
+  m.run_all();
+  CHECK_EQ(b.status_at(i2), 0xFFFF0000u | (ERR_PRELOAD << 8) | OUT_ERROR);
+  CHECK_EQ(b.read(reg::INFER_CTX), kNoOpIndex);
+  CHECK_EQ(b.read(reg::INFER_LOOP), 0);
+}
+
 }  // namespace
 
 void test_top() {
@@ -497,4 +572,5 @@ void test_top() {
   test_abort();
   test_errors();
   test_loops();
+  test_statistics();
 }

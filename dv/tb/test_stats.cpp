@@ -1,0 +1,504 @@
+#include <algorithm>
+#include <cstdio>
+
+#include "stats_probe.h"
+#include "tests.h"
+#include "workload.h"
+
+namespace tb {
+
+namespace {
+
+namespace reg = snr::reg;
+
+constexpr unsigned kCounters = snr::STAT_COUNT;
+constexpr uint64_t kTrainData = 0x10000;  // offsets in the input and output entries
+constexpr uint64_t kDiscardData = 0x40000;
+constexpr uint64_t kAbortData = 0x50000;
+constexpr uint64_t kInferData = 0x60000;  // inference job j at kInferData + 0x1000 * j
+constexpr uint64_t kInferSlot = 0x1000;
+
+const char* const kCounterNames[kCounters] = {
+    "CYCLES",        "MAC_ACTIVE",    "TILES",        "PREEMPTIONS",   "COMMITS",      "DISCARDS",
+    "JOBS_TRAIN",    "JOBS_INFER",    "BYTES_LOADED", "BYTES_STORED",  "AXI_RD_WAIT",  "AXI_WR_WAIT",
+    "SPAD_WAIT_GEMM", "SPAD_WAIT_VEC", "SPAD_WAIT_OPT", "SPAD_WAIT_DMA", "SPAD_WAIT_CP", "BUSY_0_0",
+    "BUSY_0_1",      "BUSY_0_2",      "BUSY_0_3",     "BUSY_0_4",      "BUSY_1_0",     "BUSY_1_1",
+    "BUSY_1_2",      "BUSY_1_3",      "BUSY_1_4"};
+
+struct Access {
+  uint32_t data;
+  unsigned resp;
+  uint64_t cycle;  // read or write cycle, the cycle before the response valid rises
+};
+
+Access read_reg(Harness& h, uint32_t offset) {
+  const AxilAccess done = h.env.access(false, offset);
+  return {done.data, done.resp, done.response_cycle - 1};
+}
+
+Access write_reg(Harness& h, uint32_t offset, uint32_t value) {
+  const AxilAccess done = h.env.access(true, offset, value);
+  const snr::RegResp want = h.model.reg_write(offset, value);
+  h.expect_eq(done.resp, want.slverr ? kRespSlvErr : kRespOkay, "BRESP of a write to " + hex32(offset));
+  return {0, done.resp, done.response_cycle - 1};
+}
+
+// Which cycles the counters count, from the clears and freezes written.
+class Counting {
+ public:
+  void clear(uint64_t write_cycle) { clear_ = write_cycle; }
+  void freeze(uint64_t write_cycle, bool on) { toggles_.push_back({write_cycle, on}); }
+  bool counted(uint64_t cycle) const { return cycle >= clear_ && !frozen(cycle); }
+
+  // Value read in read cycle R: the counted events of cycles up to R - 2.
+  uint64_t expect(const StatsProbe& probe, unsigned index, uint64_t read_cycle) const {
+    if (read_cycle < clear_ + 2) return 0;
+    const uint64_t last = read_cycle - 2;
+    uint64_t total = 0;
+    for (uint64_t start = clear_; start <= last;) {
+      uint64_t end = last;
+      for (const auto& toggle : toggles_)
+        if (toggle.first > start && toggle.first - 1 < end) end = toggle.first - 1;
+      if (!frozen(start)) total += probe.count(index, start, end);
+      start = end + 1;
+    }
+    return total;
+  }
+
+ private:
+  bool frozen(uint64_t cycle) const {
+    bool on = false;
+    for (const auto& toggle : toggles_)
+      if (toggle.first <= cycle) on = toggle.second;
+    return on;
+  }
+
+  uint64_t clear_ = 0;
+  std::vector<std::pair<uint64_t, bool>> toggles_;
+};
+
+// One inference job for the latency register: eligible in cycle E, first
+// data burst in cycle D (0 for none).
+struct LatencyJob {
+  std::string name;
+  uint64_t eligible = 0, first_data = 0;
+};
+
+uint64_t latency_max(const std::vector<LatencyJob>& jobs, const Counting& counting) {
+  uint64_t worst = 0;
+  for (const auto& job : jobs)
+    if (job.first_data && counting.counted(job.first_data)) worst = std::max(worst, job.first_data - job.eligible);
+  return worst;
+}
+
+struct Gemm {
+  unsigned m, n, k;
+};
+
+class StatsTest {
+ public:
+  explicit StatsTest(Harness& h) : h_(h), layout_(common_setup(h)), probe_(h.env) {
+    probe_.control_range(kTrainRing, kTrainRing + (SNR_DESC_BYTES << kRingLog2));
+    probe_.control_range(kInferRing, kInferRing + (SNR_DESC_BYTES << kRingLog2));
+    probe_.control_range(kTrainImage, kTables);
+  }
+
+  void run();
+
+ private:
+  // JOBS
+  Program infer_copy(uint64_t slot_offset, bool slow);
+  Program infer_no_burst();
+  Program train_loop_gemm();
+  Program train_discard();
+  Program train_abort();
+  uint64_t submit(unsigned cls, const Program& program, const std::array<uint32_t, 8>& args = {});
+  uint64_t infer_job(const std::string& name, unsigned slot, bool slow);
+  void wait_all(uint64_t cycles) { h_.wait_jobs(cycles); }
+
+  // CHECKS
+  void check_counters(const std::string& when, bool frozen);
+  void check_context(const std::string& when);
+  void check_offsets();
+  uint64_t model_value(unsigned index) const { return h_.model.stats[index]; }
+
+  Harness& h_;
+  Layout layout_;
+  StatsProbe probe_;
+  Counting counting_;
+  std::vector<LatencyJob> latency_;
+  std::vector<Gemm> gemms_;  // every GEMM run since the last clear
+  std::array<uint64_t, kCounters> frozen_values_{};
+  bool have_frozen_ = false;
+};
+
+// JOBS
+
+uint64_t StatsTest::submit(unsigned cls, const Program& program, const std::array<uint32_t, 8>& args) {
+  const uint32_t line = cls == SNR_CLASS_TRAIN ? layout_.train_prog : layout_.infer_prog;
+  const uint64_t image = cls == SNR_CLASS_TRAIN ? kTrainImage : kInferImage;
+  return submit_program(h_, cls, program, line, image, args);
+}
+
+// Loads eight rows of 128 INT16 elements from the job's slot, halves them
+// and stores them to the same slot of the output entry.
+Program StatsTest::infer_copy(uint64_t slot_offset, bool slow) {
+  const uint32_t in = layout_.infer_data, out = in + 32;
+  h_.mem_load(kScratch0 + kInferData + slot_offset, random_elems(h_.rng, 8 * 128, SNR_FMT_INT16, -3000, 3000));
+  if (slow) h_.env.mem.add_delay(kScratch0 + kInferData + slot_offset, kScratch0 + kInferData + slot_offset + kInferSlot, 1500, 0);
+
+  Program p;
+  DmaArgs load;
+  load.entry = kEntryIn;
+  load.add_arg = true;
+  load.mem_offset = kInferData;
+  load.mem_pitch = 256;
+  load.row_bytes = 256;
+  load.rows = 8;
+  load.spad_line = in;
+  load.spad_pitch = 4;
+  p.dma(0, load);
+  VecArgs scale;
+  scale.fn = SNR_VEC_SCALE;
+  scale.rows = 8;
+  scale.cols = 128;
+  scale.r[0] = ref(in, 4, SNR_FMT_INT16);
+  scale.r[3] = ref(out, 4, SNR_FMT_INT16);
+  scale.c0 = static_cast<int32_t>(q16(0.5));
+  p.vec(SNR_WAIT_DMA, scale);
+  DmaArgs store = load;
+  store.store = true;
+  store.entry = kEntryOut;
+  store.spad_line = out;
+  p.dma(SNR_WAIT_VEC, store);
+  p.end();
+  return p;
+}
+
+// A GEMM of K = 2048 over lines an earlier job wrote, then a load outside
+// the window: a long job that ends in error with no data burst.
+Program StatsTest::infer_no_burst() {
+  const unsigned a = h_.build.array;
+  Program p;
+  GemmArgs g;
+  g.mode = SNR_GEMM_ABT;
+  g.m = static_cast<uint16_t>(a);
+  g.n = static_cast<uint16_t>(a);
+  g.k = 2048;
+  g.m0 = 1;
+  g.out_fmt = SNR_FMT_INT16;
+  g.out_shift = 20;
+  g.a = ref(layout_.infer_data, 0, SNR_FMT_INT16);
+  g.b = ref(layout_.infer_data, 0, SNR_FMT_INT16);
+  g.c = ref(layout_.infer_data + 64, 1, SNR_FMT_INT16);
+  p.gemm(0, g);
+  p.load(SNR_WAIT_GEMM, kEntryIn, kInferData, 64, 64, 1, layout_.train_data, 1);
+  p.end();
+  gemms_.push_back({g.m, g.n, g.k});
+  return p;
+}
+
+// Loads A and B, runs A B^T three times through LOOP counter 0 and stores
+// the result.
+Program StatsTest::train_loop_gemm() {
+  const unsigned a = h_.build.array;
+  const uint16_t m = static_cast<uint16_t>(a), n = static_cast<uint16_t>(4 * a), k = 512;
+  const uint16_t k_lines = static_cast<uint16_t>(row_lines(k, SNR_FMT_INT16));
+  const uint16_t out_lines = static_cast<uint16_t>(row_lines(n, SNR_FMT_INT16));
+  const uint64_t a_bytes = uint64_t{m} * k * 2, b_bytes = uint64_t{n} * k * 2;
+  h_.mem_load(kScratch0 + kTrainData, random_elems(h_.rng, (a_bytes + b_bytes) / 2, SNR_FMT_INT16, -100, 100));
+
+  const uint32_t la = layout_.train_data + 256, lb = la + m * k_lines, lc = lb + n * k_lines;
+  Program p;
+  p.load(0, kEntryIn, kTrainData, k * 2, k * 2, m, la, k_lines);
+  p.load(0, kEntryIn, kTrainData + a_bytes, k * 2, k * 2, n, lb, k_lines);
+  GemmArgs g;
+  g.mode = SNR_GEMM_ABT;
+  g.m = m;
+  g.n = n;
+  g.k = k;
+  g.m0 = 3;
+  g.out_fmt = SNR_FMT_INT16;
+  g.out_shift = 12;
+  g.a = ref(la, k_lines, SNR_FMT_INT16);
+  g.b = ref(lb, k_lines, SNR_FMT_INT16);
+  g.c = ref(lc, out_lines, SNR_FMT_INT16);
+  p.gemm(SNR_WAIT_DMA, g);
+  p.loop(0, 2, 3);
+  p.store(SNR_WAIT_GEMM, kEntryOut, kTrainData, n * 2, n * 2, m, lc, out_lines);
+  p.end();
+  for (unsigned pass = 0; pass < 3; ++pass) gemms_.push_back({m, n, k});
+  return p;
+}
+
+// A GRAD scale that saturates, so the COMMIT discards the step.
+Program StatsTest::train_discard() {
+  const uint32_t in = layout_.train_data, out = in + 64;
+  h_.mem_load(kScratch0 + kDiscardData, random_elems(h_.rng, 16 * 32, SNR_FMT_INT16, 20000, 30000));
+  Program p;
+  p.load(0, kEntryIn, kDiscardData, 64, 64, 16, in, 1);
+  VecArgs scale;
+  scale.fn = SNR_VEC_SCALE;
+  scale.rows = 16;
+  scale.cols = 32;
+  scale.r[0] = ref(in, 1, SNR_FMT_INT16);
+  scale.r[3] = ref(out, 1, SNR_FMT_INT16);
+  scale.c0 = static_cast<int32_t>(q16(4.0));
+  p.vec(SNR_WAIT_DMA, scale, SNR_OPF_GRAD);
+  p.store(SNR_WAIT_VEC, kEntryOut, kDiscardData, 64, 64, 16, out, 1);
+  p.commit();
+  return p;
+}
+
+// One store burst whose response the test holds, then a GEMM that waits on
+// the store, so an abort finds op 2 next to issue.
+Program StatsTest::train_abort() {
+  const uint32_t line = layout_.train_data;
+  h_.mem_load(kScratch0 + kAbortData, random_bytes(h_.rng, 256));
+  Program p;
+  p.load(0, kEntryIn, kAbortData, 256, 256, 1, line, 4);
+  p.store(SNR_WAIT_DMA, kEntryOut, kAbortData, 256, 256, 1, line, 4);
+  GemmArgs g;
+  g.m = 1;
+  g.n = 1;
+  g.k = 1;
+  g.a = ref(line, 1, SNR_FMT_INT16);
+  g.b = ref(line, 1, SNR_FMT_INT16);
+  g.c = ref(line + 8, 1, SNR_FMT_INT16);
+  p.gemm(SNR_WAIT_DMA, g);
+  p.commit();
+  return p;
+}
+
+// An inference job rung on an idle class, with its latency entry.
+uint64_t StatsTest::infer_job(const std::string& name, unsigned slot, bool slow) {
+  const Program p = infer_copy(kInferSlot * slot, slow);
+  const uint64_t desc = submit(SNR_CLASS_INFER, p, {static_cast<uint32_t>(kInferSlot * slot)});
+  latency_.push_back({name, h_.last_write_response(), 0});
+  return desc;
+}
+
+// CHECKS
+
+void StatsTest::check_context(const std::string& when) {
+  static const uint32_t regs[] = {reg::TRAIN_CTX, reg::TRAIN_LOOP, reg::INFER_CTX, reg::INFER_LOOP};
+  static const char* const names[] = {"TRAIN_CTX", "TRAIN_LOOP", "INFER_CTX", "INFER_LOOP"};
+  for (unsigned i = 0; i < 4; ++i)
+    h_.expect_eq(h_.reg_read(regs[i]), h_.model.reg_read(regs[i]).data, when + ": " + names[i] + " against the model");
+}
+
+// Reads every counter, low word then high word, and compares it with the
+// model or the probe. Frozen counters must also equal the first frozen read.
+void StatsTest::check_counters(const std::string& when, bool frozen) {
+  const unsigned array = h_.build.array;
+  for (unsigned n = 0; n < kCounters; ++n) {
+    const Access lo = read_reg(h_, SNR_REG_STAT_LO(n));
+    const Access hi = read_reg(h_, SNR_REG_STAT_HI(n));
+    const uint64_t got = uint64_t{hi.data} << 32 | lo.data;
+    const std::string name = when + ": " + kCounterNames[n];
+    h_.expect(lo.resp == kRespOkay && hi.resp == kRespOkay, name + " answered an error");
+
+    if (n == snr::STAT_MAC_ACTIVE) {
+      // Each K-step streams at most ARRAY rows, and at least the tile's own rows.
+      uint64_t low = 0, high = 0;
+      for (const Gemm& g : gemms_) {
+        const uint64_t steps = (g.k + array - 1) / array, col_tiles = (g.n + array - 1) / array;
+        for (unsigned row = 0; row < g.m; row += array) {
+          low += col_tiles * steps * std::min(array, g.m - row);
+          high += col_tiles * steps * array;
+        }
+      }
+      h_.expect(got >= low && got <= high, name + " is " + std::to_string(got) + ", outside [" + std::to_string(low) +
+                                               ", " + std::to_string(high) + "] from the GEMM shapes");
+    } else {
+      uint64_t want = 0;
+      const bool from_probe = n == snr::STAT_CYCLES || n >= snr::STAT_AXI_RD_WAIT || n == snr::STAT_BYTES_LOADED ||
+                              n == snr::STAT_BYTES_STORED;
+      if (from_probe) want = counting_.expect(probe_, n, lo.cycle);
+      if (!from_probe || n == snr::STAT_BYTES_LOADED || n == snr::STAT_BYTES_STORED) {
+        const uint64_t model = model_value(n);
+        if (from_probe) h_.expect_eq(model, want, name + ": model against the bus beats");
+        want = model;
+      }
+      if (n == snr::stat_busy(SNR_CLASS_INFER, snr::UNIT_OPT)) h_.expect_eq(want, 0, name + ": monitor count");
+      h_.expect_eq(got, want, name);
+    }
+    if (frozen && have_frozen_) h_.expect_eq(got, frozen_values_[n], name + " against the first frozen read");
+    frozen_values_[n] = got;
+  }
+  have_frozen_ = frozen;
+
+  const Access latency = read_reg(h_, reg::INFER_LATENCY_MAX);
+  h_.expect_eq(latency.data, latency_max(latency_, counting_), when + ": INFER_LATENCY_MAX");
+}
+
+void StatsTest::check_offsets() {
+  for (uint32_t offset = reg::STATS; offset <= reg::STATS_CLEAR; offset += 4) {
+    const bool listed = offset < reg::STATS + 8 * kCounters || offset == reg::INFER_LATENCY_MAX ||
+                        offset == reg::STATS_FREEZE || offset == reg::STATS_CLEAR;
+    const AxilAccess got = h_.env.access(false, offset);
+    h_.expect_eq(got.resp, listed ? kRespOkay : kRespSlvErr, "RRESP of " + hex32(offset));
+    if (!listed) {
+      h_.expect_eq(got.data, 0, "read data of unlisted " + hex32(offset));
+      write_reg(h_, offset, 0xFFFFFFFF);
+    }
+  }
+  for (uint32_t offset : {reg::VERSION, reg::TRAIN_CTX, reg::TRAIN_LOOP, reg::INFER_CTX, reg::INFER_LOOP})
+    h_.expect_eq(h_.env.access(false, offset).resp, kRespOkay, "RRESP of " + hex32(offset));
+  h_.expect_eq(h_.reg_read(reg::VERSION), 0x00000100u, "VERSION");
+  h_.expect_eq(h_.model.reg_read(reg::VERSION).data, 0x00000100u, "model VERSION");
+}
+
+// SEQUENCE
+
+void StatsTest::run() {
+  Counting& c = counting_;
+
+  // HIGH WORDS AFTER A CLEAR, BEFORE ANY LOW READ
+  c.clear(write_reg(h_, reg::STATS_CLEAR, 1).cycle);
+  h_.env.step(50);
+  for (unsigned n = 0; n < kCounters; ++n)
+    h_.expect_eq(h_.reg_read(SNR_REG_STAT_HI(n)), 0, std::string("high word of ") + kCounterNames[n] + " after a clear");
+  check_context("after reset");
+
+  // INFERENCE ALONE, THEN A TRAINING STEP THAT COMMITS
+  StepOptions options;
+  load_step_data(h_, options);
+  const uint64_t i0 = infer_job("first inference job", 0, false);
+  wait_all(400000);
+  h_.model.run_all();
+  h_.expect_status(i0, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "first inference job");
+  check_context("after the first inference job");
+
+  const StepPlan step = build_step(h_, layout_, options);
+  const uint64_t t1 = submit(SNR_CLASS_TRAIN, step.program);
+  wait_all(3000000);
+  h_.model.run_all();
+  h_.expect_status(t1, SNR_OUTCOME_COMMITTED, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "training step");
+  gemms_.push_back({options.t, options.d, options.d});
+  gemms_.push_back({options.d, options.d, options.t});
+  check_context("after the committed step");
+
+  // PREEMPTION OF A LOOPING GEMM BY A SLOW INFERENCE JOB
+  const Program looping = train_loop_gemm();
+  const uint64_t t2 = submit(SNR_CLASS_TRAIN, looping);
+  const unsigned gemm_train = snr::stat_busy(SNR_CLASS_TRAIN, snr::UNIT_GEMM);
+  const uint64_t watch = h_.env.cycle();
+  h_.env.wait_until([&] { return probe_.count(gemm_train, watch, h_.env.cycle() - 1) > 64; }, 2000000,
+                    "the first pass of the training GEMM");
+  const uint64_t i1 = infer_job("inference job preempting a GEMM", 1, true);
+  const uint64_t slot1 = kScratch0 + kInferData + kInferSlot;
+  h_.env.wait_until([&] { return probe_.first_burst(latency_.back().eligible, slot1, slot1 + kInferSlot) != 0; },
+                    200000, "the first load of the preempting job");
+  h_.env.step(100);
+  const uint32_t state = h_.reg_read(SNR_REG_STATE);
+  h_.expect((state & SNR_STATE_TRAIN_PREEMPTED) != 0, "training preempted while the slow load runs");
+  // The GEMM and the LOOP behind it issued, so op 2 is next with counter 0 at 1.
+  h_.expect_eq(h_.reg_read(reg::TRAIN_CTX), 2u | 1u << 16, "TRAIN_CTX while preempted");
+  h_.expect_eq(h_.reg_read(reg::TRAIN_LOOP), 1, "TRAIN_LOOP while preempted");
+  h_.expect_eq(h_.reg_read(reg::INFER_CTX), 1, "INFER_CTX while the first load of the job runs");
+  h_.expect_eq(h_.reg_read(reg::INFER_LOOP), 0, "INFER_LOOP while the first load of the job runs");
+  wait_all(3000000);
+  h_.env.mem.clear_delays();
+  h_.model.start_job(snr::CLS_TRAIN);
+  h_.model.start_job(snr::CLS_INFER);
+  h_.model.run_job(snr::CLS_INFER);
+  h_.model.run_job(snr::CLS_TRAIN);
+  h_.expect_status(i1, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "preempting inference job");
+  h_.expect_status(t2, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "looping training job");
+  check_context("after the preempted job");
+
+  // A DISCARDED STEP AND AN ABORTED ONE
+  const uint64_t t3 = submit(SNR_CLASS_TRAIN, train_discard());
+  wait_all(400000);
+  h_.model.run_all();
+  h_.expect_outcome(t3, SNR_OUTCOME_DISCARDED, SNR_ERR_NONE, "saturating step");
+
+  const uint64_t held = kScratch1 + kAbortData;
+  h_.env.mem.hold_b(held, held + 256);
+  const uint64_t t4 = submit(SNR_CLASS_TRAIN, train_abort());
+  h_.env.wait_until([&] { return h_.env.mem.b_held(); }, 400000, "the held store response");
+  h_.env.step(200);
+  h_.reg_write(SNR_REG_ABORT, 1);
+  h_.env.wait_until([&] { return (h_.reg_read(SNR_REG_STATE) & SNR_STATE_ABORT_PENDING) != 0; }, 1000, "abort pending");
+  h_.env.mem.release_b();
+  wait_all(400000);
+  h_.model.start_job(snr::CLS_TRAIN);
+  h_.model.request_abort(snr::AbortTiming::kBeforeFlip, 2);
+  h_.model.run_job(snr::CLS_TRAIN);
+  h_.expect_outcome(t4, SNR_OUTCOME_ABORTED, SNR_ERR_NONE, "aborted step");
+  check_context("after the abort");
+
+  // A LONG INFERENCE JOB WITH NO DATA BURST
+  const uint64_t i2 = submit(SNR_CLASS_INFER, infer_no_burst());
+  latency_.push_back({"inference job with no data burst", h_.last_write_response(), 0});
+  wait_all(400000);
+  h_.model.run_all();
+  h_.expect_status(i2, SNR_OUTCOME_ERROR, SNR_ERR_WINDOW, 1, "inference job failing after its GEMM");
+  check_context("after the failed inference job");
+
+  // LATENCIES FROM THE BUS
+  for (unsigned j = 0; j < latency_.size(); ++j) {
+    const uint64_t lo = kScratch0 + kInferData + kInferSlot * j;
+    const bool has_data = latency_[j].name.find("no data") == std::string::npos;
+    latency_[j].first_data = has_data ? probe_.first_burst(latency_[j].eligible, lo, lo + kInferSlot) : 0;
+    h_.expect(!has_data || latency_[j].first_data != 0, latency_[j].name + ": no data burst seen");
+    std::printf("  %s: first data burst %lld cycles after it became eligible\n", latency_[j].name.c_str(),
+                static_cast<long long>(latency_[j].first_data - latency_[j].eligible));
+  }
+
+  // FREEZE, THEN EVERY COUNTER TWICE
+  c.freeze(write_reg(h_, reg::STATS_FREEZE, 1).cycle, true);
+  h_.expect_eq(h_.reg_read(reg::STATS_FREEZE), 1, "STATS_FREEZE read back");
+  check_counters("frozen", true);
+  h_.env.step(500);
+  check_counters("frozen, 500 cycles later", true);
+  h_.compare_registers();
+
+  // CLEAR WHILE FROZEN, THEN RESUME
+  c.clear(write_reg(h_, reg::STATS_CLEAR, 0).cycle);
+  gemms_.clear();
+  latency_.clear();
+  h_.env.step(20);
+  for (unsigned n = 0; n < kCounters; ++n) {
+    h_.expect_eq(h_.reg_read(SNR_REG_STAT_HI(n)), 0, std::string("high word after a clear: ") + kCounterNames[n]);
+    h_.expect_eq(h_.reg_read(SNR_REG_STAT_LO(n)), 0, std::string("cleared while frozen: ") + kCounterNames[n]);
+  }
+  h_.expect_eq(h_.reg_read(reg::INFER_LATENCY_MAX), 0, "INFER_LATENCY_MAX cleared while frozen");
+  c.freeze(write_reg(h_, reg::STATS_FREEZE, 0).cycle, false);
+  const Access first = read_reg(h_, SNR_REG_STAT_LO(snr::STAT_CYCLES));
+  h_.env.step(h_.rng() % 300);
+  const Access second = read_reg(h_, SNR_REG_STAT_LO(snr::STAT_CYCLES));
+  h_.expect_eq(first.data, c.expect(probe_, snr::STAT_CYCLES, first.cycle), "CYCLES after the freeze ends");
+  h_.expect_eq(second.data - first.data, second.cycle - first.cycle, "CYCLES between two reads");
+
+  // ONE MORE INFERENCE JOB FOR THE LATENCY REGISTER
+  const uint64_t i3 = infer_job("inference job after the clear", 3, false);
+  wait_all(400000);
+  h_.model.run_all();
+  h_.expect_status(i3, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "inference job after the clear");
+  const uint64_t lo = kScratch0 + kInferData + kInferSlot * 3;
+  latency_.back().first_data = probe_.first_burst(latency_.back().eligible, lo, lo + kInferSlot);
+  h_.expect(latency_.back().first_data != 0, "no data burst of the last inference job");
+  c.freeze(write_reg(h_, reg::STATS_FREEZE, 1).cycle, true);
+  have_frozen_ = false;
+  check_counters("frozen after the last job", true);
+  check_context("at the end");
+
+  // OFFSETS, THEN COUNTING AGAIN
+  check_offsets();
+  write_reg(h_, SNR_REG_STAT_LO(snr::STAT_TILES), 0x1234);
+  write_reg(h_, SNR_REG_STAT_HI(snr::STAT_CYCLES), 0x1234);
+  c.freeze(write_reg(h_, reg::STATS_FREEZE, 0).cycle, false);
+  check_counters("counting again", false);
+}
+
+}  // namespace
+
+SNR_TEST(stats_counters, kGroupSmall, 8000000) {
+  StatsTest test(h);
+  test.run();
+  h.finish();
+}
+
+}  // namespace tb
