@@ -80,6 +80,7 @@ offset      name                    access  fields
 0x000       ``ID``                  RO      0x534E5231
 0x004       ``BUILD``               RO      [7:0] ARRAY, [15:8] VEC_LANES,
                                             [23:16] log2 of scratchpad lines
+0x008       ``VERSION``             RO      [7:0] minor (0), [15:8] major (1)
 0x010       ``IRQ_STATUS``          W1C     [0] inference done, [1] training committed,
                                             [2] training ended uncommitted, [3] error
 0x014       ``IRQ_ENABLE``          RW      [3:0] as ``IRQ_STATUS``
@@ -128,22 +129,21 @@ offset      name                    access  fields
 0x114       ``TABLE_STATUS``        RO      3 bits per class c and table t at bit
                                             3*(4c+t): {active bank, bank 1 valid,
                                             bank 0 valid}
-0x200-257   statistics              RO      64-bit counters, low word first, below
-0x2FC       ``STATS_CLEAR``         WO      any write clears every counter
+0x120       ``TRAIN_CTX``           RO      [15:0] op index, [16] loop counter 0 busy,
+                                            [17] loop counter 1 busy
+0x124       ``TRAIN_LOOP``          RO      [15:0] loop counter 0, [31:16] loop counter 1
+0x128       ``INFER_CTX``           RO      as ``TRAIN_CTX`` for the inference context
+0x12C       ``INFER_LOOP``          RO      as ``TRAIN_LOOP`` for the inference context
+0x200-2D7   statistics              RO      27 counters of 64 bits, below
+0x2E0       ``INFER_LATENCY_MAX``   RO      largest first-data latency of an inference job
+0x2F8       ``STATS_FREEZE``        RW      [0] hold every counter and
+                                            ``INFER_LATENCY_MAX``
+0x2FC       ``STATS_CLEAR``         WO      any write clears every counter and
+                                            ``INFER_LATENCY_MAX``
 ==========  ======================  ======  ===============================================
 
-Statistics counters, each a LO/HI pair: 0x200 cycles, 0x208 DMA busy
-cycles, 0x210 GEMM busy cycles, 0x218 vector busy cycles, 0x220 optimizer
-busy cycles, 0x228 MAC-active cycles (cycles in which the array multiplies
-a streamed activation row), 0x230 GEMM output tiles written, 0x238
-preemptions, 0x240 commits, 0x248 discards (training jobs that end
-discarded, aborted or in error), 0x250 DMA bytes moved on the bus by data ops
-(16 for every beat, so a row of ``n`` bytes counts ``16 * ceil(n / 16)``). The low word of a pair is latched with the high
-word when the low word is read, so a LO then HI read pair is consistent.
-Each counter has its own latch, and a HI read before any LO read returns 0.
-``LOSS`` and ``NORM`` are read live. The preemption counter counts inference
-jobs that start while a training job is active. ``STATE`` bit 1 is set while
-a training job and an inference job are both active, and bit 2 from the
+``LOSS`` and ``NORM`` are read live. ``STATE`` bit 1 is set while a
+training job and an inference job are both active, and bit 2 from the
 arrival of an inference descriptor to the end of its job.
 
 Class numbering is 0 for training and 1 for inference everywhere.
@@ -159,6 +159,161 @@ region of another valid entry or either ring. Kind 0 always succeeds unless
 busy. Regions of one versioned entry must not overlap each other either. Kind 3
 is ``bad``. A command that fails leaves the entry unchanged. Only base 0 is
 checked for a scratch entry.
+
+Register timing
+~~~~~~~~~~~~~~~
+
+A register write is performed in one cycle, its write cycle, which is the
+cycle before its ``BVALID`` rises. A read takes its value in its read
+cycle, the cycle before its ``RVALID`` rises. When no earlier response is
+waiting, the write cycle is the cycle after the later of the AW and W
+handshakes, and the read cycle is the cycle after the AR handshake. Cycle 0
+after reset is the cycle before the AXI4-Lite ready signals first rise.
+
+Program context registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``TRAIN_CTX`` and ``INFER_CTX`` show where the program of each class stands,
+and ``TRAIN_LOOP`` and ``INFER_LOOP`` hold its two loop counters. They are
+live and can be read at any time, also while a job runs.
+
+An op issues when it leaves the program in order: a unit op when it is
+handed to its unit, a LOOP when it executes, END and COMMIT when the job
+takes them, and an op refused by the command processor when it fails. A
+stopped op that is sent again after a preemption does not issue again. The
+op index field then reads as follows.
+
+===================================  =============================================
+job state                            op index
+===================================  =============================================
+after reset                          0xFFFF
+fetch and preload of a new job       0xFFFF
+running, held or preempted           the next op to issue: 0 at first, then the
+                                     op after the last op that issued, or the
+                                     target of a LOOP that jumps
+stopping or ended after an op error  the index of the failing op, as in the
+                                     status word
+stopping or ended after an abort     the next op to issue when the abort took
+                                     effect, or 0xFFFF if the program never ran
+ended at END or COMMIT               the index of the END or COMMIT, also when a
+                                     class flag then ends the job in error
+ended by a failed fetch or preload   0xFFFF
+===================================  =============================================
+
+The value of an ended job is kept until the next descriptor of the class
+arrives, and a failed status write does not change it. Ops already fetched
+into the context do not move the index, so while training is preempted it
+names the op after the last training op that issued before the hold, and
+at the end of a job it is fixed by the program and the outcome alone.
+
+Bits [16] and [17] are the busy flags of loop counters 0 and 1, and the
+``*_LOOP`` register holds their values. They follow the LOOP rule of the
+Programs section. A LOOP with ``count`` c that finds its counter idle loads
+c - 1 and, if that is not 0, decrements it in the same execution, so after
+the LOOP the counter reads c - 2 and is busy. Each later execution that
+jumps leaves one less, and the execution that falls through leaves the
+counter at 0 and idle. For example, c = 3 reads 1, then 0 (busy), then 0
+(idle). Both counters of a class read 0 and idle from the arrival of its
+next descriptor, also when that fetch fails, and otherwise keep their
+values after the job ends.
+
+Statistics
+~~~~~~~~~~
+
+Every counter is 64 bits wide, with its low word at ``0x200 + 8 * n`` and
+its high word 4 bytes above. A read of the low word returns it and latches
+the high word of the same counter in the same read cycle, and a read of the
+high word returns the latched word. Each counter has its own latch, and a
+high word read before any low word read, or after a clear, returns 0.
+
+==  =====  ==================  ==============================================
+n   LO     name                counts
+==  =====  ==================  ==============================================
+0   0x200  ``CYCLES``          every cycle
+1   0x208  ``MAC_ACTIVE``      cycles in which the array multiplies a
+                               streamed activation row
+2   0x210  ``TILES``           GEMM output tiles written
+3   0x218  ``PREEMPTIONS``     inference jobs that start while a training
+                               job is active
+4   0x220  ``COMMITS``         training jobs that end committed
+5   0x228  ``DISCARDS``        training jobs that end discarded, aborted or
+                               in error
+6   0x230  ``JOBS_TRAIN``      training jobs ended with any outcome, in the
+                               cycle in which the head advances
+7   0x238  ``JOBS_INFER``      inference jobs ended, likewise
+8   0x240  ``BYTES_LOADED``    16 for every R handshake of a data burst
+9   0x248  ``BYTES_STORED``    16 for every W handshake of a data burst
+10  0x250  ``AXI_RD_WAIT``     cycles with ``RVALID`` low and at least one
+                               read burst open
+11  0x258  ``AXI_WR_WAIT``     cycles with ``BVALID`` low and at least one
+                               write burst open
+12  0x260  ``SPAD_WAIT_GEMM``  scratchpad waits of stager A read, stager B
+                               read and array write
+13  0x268  ``SPAD_WAIT_VEC``   scratchpad waits of vector read and write
+14  0x270  ``SPAD_WAIT_OPT``   scratchpad waits of optimizer read and write
+15  0x278  ``SPAD_WAIT_DMA``   scratchpad waits of DMA read and write
+16  0x280  ``SPAD_WAIT_CP``    scratchpad waits of the op fetch read
+17  0x288  ``BUSY_0_0``        cycles in which unit u holds an op of class c
+    to                         (``BUSY_c_u``, n = 17 + 5c + u)
+26  0x2D0  ``BUSY_1_4``
+==  =====  ==================  ==============================================
+
+A data burst is a burst of a DMA load or store op. Descriptor fetch,
+preload and status write bursts are not data. Both classes count in every
+counter that does not name one.
+
+* A read burst is open from the cycle after its AR handshake to the cycle
+  of its last R handshake, and a write burst from the cycle after its last
+  W handshake to the cycle of its B handshake. Bursts of every kind count.
+* A scratchpad wait of a group is a cycle in which at least one request
+  port of the group presents a request (valid) that the port does not take
+  (ready low), seen at the unit side of the port's request slice.
+* Units are numbered as the wait-mask bits: 0 DMA load engine, 1 GEMM, 2
+  vector, 3 optimizer, 4 DMA store engine. Unit u holds an op of class c
+  from the cycle after the handshake of ``op_valid`` and ``op_ready`` on its
+  op port to the cycle in which its answer reaches the command processor,
+  both included. The training counters are at 0x288 (load), 0x290 (GEMM),
+  0x298 (vector), 0x2A0 (optimizer) and 0x2A8 (store), the inference
+  counters at 0x2B0 to 0x2D0 in the same order. The inference optimizer
+  counter always reads 0. While the DMA is one unit, unit 0 counts every
+  DMA op and both unit 4 counters read 0.
+
+Every event belongs to one cycle, the cycle of its handshake for port
+events. The value read in read cycle R counts the events of every cycle up
+to R - 2 that were counted. An event of cycle t is counted only when bit 0
+of ``STATS_FREEZE``, as written up to and including cycle t, is 0, so a
+write of 1 in write cycle W leaves out the events from cycle W on, and a
+write of 0 in write cycle W counts them again from cycle W on. A write to
+``STATS_CLEAR`` in write cycle W sets every counter, every latched high
+word and ``INFER_LATENCY_MAX`` to 0, and only events of cycle W and later
+count after it. A clear also clears while the counters are frozen. After
+reset every counter is 0 and counting starts with cycle 0.
+
+Inference latency
+~~~~~~~~~~~~~~~~~
+
+For every inference job the block measures the latency ``D - E`` in
+cycles. E is the cycle in which the job becomes eligible, that is, the first
+cycle in which the inference ring is not empty and no inference job is
+busy (from its descriptor fetch to its head advance):
+
+* For a tail write to an empty ring while no inference job is busy, E is
+  the cycle in which the tail write's ``BVALID`` rises, the cycle after its
+  write cycle.
+* For a job queued behind another inference job, E is the cycle after the
+  head advance of that job. The head advances two cycles after the B
+  handshake of the status write, or later while the DMA's scratchpad write
+  port still holds requests.
+
+D is the cycle of the AR or AW handshake of the first data burst of any of
+the job's DMA ops. ``INFER_LATENCY_MAX`` holds the largest ``D - E`` since
+reset or the last clear, and 0 before any. The update is an event of cycle
+D under the counting rules above. A job that sends no data burst leaves the
+register unchanged, and a freeze or clear between E and D does not change
+the job's own measurement. A latency above 2^32 - 1 counts as 2^32 - 1.
+A tail write that empties the ring again before the job is fetched, which
+can happen only while the fetch is held by a table command or a commit,
+ends the measurement.
 
 Rings and descriptors
 ---------------------
@@ -724,9 +879,9 @@ below. When the job ends:
 * The status word bits [6:5] and ``STEP_FLAGS`` bits [4:3] (training) or
   [6:5] (inference) hold the class flags as they stand at the end. The flag
   of the error that ended the job is set.
-* The counters of GEMM output tiles and of DMA bytes have grown by at least
-  0 and at most what the full run adds. The commit and discard counters
-  follow the outcome exactly.
+* The ``TILES``, ``BYTES_LOADED`` and ``BYTES_STORED`` counters have grown
+  by at least 0 and at most what the full run adds. The ``COMMITS``,
+  ``DISCARDS`` and job counters follow the outcome exactly.
 
 The outcome, code and op index of the status word, ``ACT_*`` and the
 tensor table are exact, and the job changes no committed region.
