@@ -38,7 +38,10 @@ module snr_cp_prop
     input logic            [          63:0] opt_cp_norm,
     input logic                             opt_cp_norm_sat,
     input logic            [          23:0] vec_cp_table_status,
-    input logic            [           6:0] busy_events            // statistics inputs
+    input logic            [           5:0] stat_events,           // statistics inputs
+    input logic            [           9:0] axi_events,
+    input logic            [SPAD_PORTS-1:0] spad_req_valid,
+    input logic            [SPAD_PORTS-1:0] spad_req_ready
 );
 
   logic                         s_axil_awready;
@@ -152,13 +155,23 @@ module snr_cp_prop
       .opt_cp_norm         (opt_cp_norm),
       .opt_cp_norm_sat     (opt_cp_norm_sat),
       .vec_cp_table_status (vec_cp_table_status),
-      .dma_cp_busy         (busy_events[0]),
-      .gemm_cp_busy        (busy_events[1]),
-      .vec_cp_busy         (busy_events[2]),
-      .opt_cp_busy         (busy_events[3]),
-      .arr_cp_mac_active   (busy_events[4]),
-      .gemm_cp_tile_done   (busy_events[5]),
-      .dma_cp_beat         (busy_events[6])
+      .arr_cp_mac_active   (stat_events[0]),
+      .gemm_cp_tile_done   (stat_events[1]),
+      .dma_cp_ld_beat      (stat_events[2]),
+      .dma_cp_st_beat      (stat_events[3]),
+      .dma_cp_data_burst   (stat_events[5:4]),
+      .m_axi_arvalid       (axi_events[0]),
+      .m_axi_arready       (axi_events[1]),
+      .m_axi_rvalid        (axi_events[2]),
+      .m_axi_rready        (axi_events[3]),
+      .m_axi_rlast         (axi_events[4]),
+      .m_axi_wvalid        (axi_events[5]),
+      .m_axi_wready        (axi_events[6]),
+      .m_axi_wlast         (axi_events[7]),
+      .m_axi_bvalid        (axi_events[8]),
+      .m_axi_bready        (axi_events[9]),
+      .port_spad_req_valid (spad_req_valid),
+      .spad_port_req_ready (spad_req_ready)
   );
 
   // ENVIRONMENT

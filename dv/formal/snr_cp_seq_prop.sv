@@ -38,6 +38,7 @@ module snr_cp_seq_prop
   logic        [ NUM_UNITS-1:0]               slot_parked;
   logic        [ NUM_UNITS-1:0][SB_CNT_W-1:0] issued           [        2];
   logic        [ NUM_UNITS-1:0][SB_CNT_W-1:0] completed        [        2];
+  logic        [ NUM_UNITS-1:0]               unit_busy        [        2];
 
   for (genvar c = 0; c < 2; c++) begin : g_class_in
     assign head_array[c]      = head[c];
@@ -74,6 +75,7 @@ module snr_cp_seq_prop
       .seq_stop            (unit_stop),
       .unit_rsp_valid      (rsp_valid),
       .unit_rsp            (rsp_array),
+      .seq_unit_busy       (unit_busy),
       .seq_slot_state      (slot_state),
       .seq_slot_cls        (slot_cls),
       .seq_slot_parked     (slot_parked),
@@ -147,6 +149,34 @@ module snr_cp_seq_prop
           assert (held[c][u] <= 2'd1);
           assert ((held[c][u] == 2'd1) ==
                   ((slot_state[u] != SLOT_IDLE) && (slot_cls[u] == job_class_e'(c))));
+        end
+      end
+    end
+  end
+
+  // BUSY TIME
+  // A unit holds an op from the cycle after the op handshake to the cycle of
+  // its response, both seen at the op port.
+  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_busy
+    logic       taken_q;
+    job_class_e taken_cls_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        taken_q     <= 1'b0;
+        taken_cls_q <= CLS_TRAIN;
+      end else if (op_valid[u] && op_ready[u]) begin
+        taken_q     <= 1'b1;
+        taken_cls_q <= op[u].cls;
+      end else if (rsp_valid[u]) begin
+        taken_q <= 1'b0;
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        for (int c = 0; c < 2; c++) begin
+          assert (unit_busy[c][u] == (taken_q && (taken_cls_q == job_class_e'(c))));
         end
       end
     end

@@ -68,7 +68,21 @@ module snr_cp_chk
     input logic             cp_tt_commit,
     input logic             cp_tt_discard,
     input logic             cp_unit_train_start,
-    input logic       [1:0] cp_dma_flag_clear
+    input logic       [1:0] cp_dma_flag_clear,
+
+    // STATISTICS AND PROGRAM POSITION
+    input logic [ NUM_UNITS-1:0]             seq_unit_busy [2],
+    input logic [     LOOPS-1:0]             ctx_loop_busy [2],
+    input logic [     LOOPS-1:0][LOOP_W-1:0] ctx_loop_count[2],
+    input logic [AXI_OPEN_W-1:0]             stats_rd_open,
+    input logic [AXI_OPEN_W-1:0]             stats_wr_open,
+    input logic                              stats_timing,
+    input logic                              stats_sampled,
+    input logic                              m_axi_rvalid,
+    input logic                              m_axi_rready,
+    input logic                              m_axi_rlast,
+    input logic                              m_axi_bvalid,
+    input logic                              m_axi_bready
 );
 
   default clocking cb @(posedge clk);
@@ -249,6 +263,35 @@ module snr_cp_chk
   assert property ((job_state[CLS_INFER] == JOB_IDLE) && reg_tt_busy |=>
                    job_state[CLS_INFER] == JOB_IDLE);
 
+  // STATISTICS AND PROGRAM POSITION
+  // A unit holds ops of one class at a time, an idle loop counter is 0, and
+  // every response closes a burst that was counted open.
+  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_busy
+    a_busy_one_class :
+    assert property (!(seq_unit_busy[CLS_TRAIN][u] && seq_unit_busy[CLS_INFER][u]));
+    a_busy_is_run :
+    assert property ((seq_unit_busy[CLS_TRAIN][u] || seq_unit_busy[CLS_INFER][u]) ==
+                     (seq_slot_state[u] == SLOT_RUN));
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_loop
+    for (genvar l = 0; l < LOOPS; l++) begin : g_level
+      a_idle_loop_zero :
+      assert property (!ctx_loop_busy[c][l] |-> ctx_loop_count[c][l] == '0);
+    end
+  end
+
+  a_rd_open_bound :
+  assert property (stats_rd_open <= AXI_OPEN_W'(16));
+  a_wr_open_bound :
+  assert property (stats_wr_open <= AXI_OPEN_W'(16));
+  a_r_last_open :
+  assert property (m_axi_rvalid && m_axi_rready && m_axi_rlast |-> stats_rd_open != '0);
+  a_b_open :
+  assert property (m_axi_bvalid && m_axi_bready |-> stats_wr_open != '0);
+  a_latency_one_phase :
+  assert property (!(stats_timing && stats_sampled));
+
   // COVERAGE
   c_preempt_stop :
   cover property (seq_stop[UNIT_DMA] && (seq_slot_cls[UNIT_DMA] == CLS_TRAIN));
@@ -313,5 +356,17 @@ bind snr_cp snr_cp_chk u_snr_cp_chk (
     .cp_tt_commit        (cp_tt_commit),
     .cp_tt_discard       (cp_tt_discard),
     .cp_unit_train_start (cp_unit_train_start),
-    .cp_dma_flag_clear   (cp_dma_flag_clear)
+    .cp_dma_flag_clear   (cp_dma_flag_clear),
+    .seq_unit_busy       (seq_unit_busy),
+    .ctx_loop_busy       (ctx_loop_busy),
+    .ctx_loop_count      (ctx_loop_count),
+    .stats_rd_open       (u_stats.rd_open_q),
+    .stats_wr_open       (u_stats.wr_open_q),
+    .stats_timing        (u_stats.timing_q),
+    .stats_sampled       (u_stats.sampled_q),
+    .m_axi_rvalid        (m_axi_rvalid),
+    .m_axi_rready        (m_axi_rready),
+    .m_axi_rlast         (m_axi_rlast),
+    .m_axi_bvalid        (m_axi_bvalid),
+    .m_axi_bready        (m_axi_bready)
 );

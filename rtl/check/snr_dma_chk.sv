@@ -66,7 +66,9 @@ module snr_dma_chk
     // CLASS STATUS
     input logic [              1:0] dma_cp_wr_pending,
     input logic [BURST_COUNT_W-1:0] wr_class_count   [2],
-    input logic                     dma_cp_beat,
+    input logic                     dma_cp_ld_beat,
+    input logic                     dma_cp_st_beat,
+    input logic [              1:0] dma_cp_data_burst,
     input logic                     line_in_ready,
 
     // STORE QUEUE
@@ -350,8 +352,13 @@ module snr_dma_chk
   assert property (op_answer && op_store |-> wr_state.settled);
 
   // STATISTICS
-  a_beat_from_data :
-  assert property (dma_cp_beat |-> $past(r_hs || w_hs));
+  // Beats and data bursts are events of their own handshake cycle.
+  a_load_beat_on_r :
+  assert property (dma_cp_ld_beat |-> r_hs);
+  a_store_beat_on_w :
+  assert property (dma_cp_st_beat |-> w_hs);
+  a_data_burst_on_address :
+  assert property ((dma_cp_data_burst != '0) |-> (ar_hs || aw_hs));
 
   logic unused_rsp;
   assign unused_rsp = ^{dma_cp_rsp.ctx, dma_cp_rsp.sat, wr_state.row};
@@ -426,7 +433,9 @@ bind snr_dma snr_dma_chk u_snr_dma_chk (
     .dma_spad_w_req      (dma_spad_w_req),
     .dma_cp_wr_pending   (dma_cp_wr_pending),
     .wr_class_count      (wr_class_count),
-    .dma_cp_beat         (dma_cp_beat),
+    .dma_cp_ld_beat      (dma_cp_ld_beat),
+    .dma_cp_st_beat      (dma_cp_st_beat),
+    .dma_cp_data_burst   (dma_cp_data_burst),
     .line_in_ready       (u_wr.line_in_ready),
     .op_store            (op_store),
     .op_answer           (u_op.answer),

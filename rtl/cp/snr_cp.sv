@@ -102,19 +102,29 @@ module snr_cp
     input  logic [23:0] vec_cp_table_status,
 
     // STATISTICS
-    input logic dma_cp_busy,
-    input logic gemm_cp_busy,
-    input logic vec_cp_busy,
-    input logic opt_cp_busy,
-    input logic arr_cp_mac_active,
-    input logic gemm_cp_tile_done,
-    input logic dma_cp_beat
+    input logic                  arr_cp_mac_active,
+    input logic                  gemm_cp_tile_done,
+    input logic                  dma_cp_ld_beat,
+    input logic                  dma_cp_st_beat,
+    input logic [           1:0] dma_cp_data_burst,
+    input logic                  m_axi_arvalid,
+    input logic                  m_axi_arready,
+    input logic                  m_axi_rvalid,
+    input logic                  m_axi_rready,
+    input logic                  m_axi_rlast,
+    input logic                  m_axi_wvalid,
+    input logic                  m_axi_wready,
+    input logic                  m_axi_wlast,
+    input logic                  m_axi_bvalid,
+    input logic                  m_axi_bready,
+    input logic [SPAD_PORTS-1:0] port_spad_req_valid,
+    input logic [SPAD_PORTS-1:0] spad_port_req_ready
 );
 
   localparam int unsigned FIFO_COUNT_W = $clog2(OP_FIFO_DEPTH + 1);
 
   // REGISTER FILE
-  logic         [             3:0]               reg_ring_we          [        2];
+  logic         [             3:0]               reg_ring_we           [        2];
   logic         [     AXIL_DW-1:0]               reg_wdata;
   logic         [   AXIL_DW/8-1:0]               reg_wstrb;
   logic                                          reg_abort_req;
@@ -123,8 +133,8 @@ module snr_cp
   logic         [            31:0]               reg_act_lr;
   logic         [            31:0]               reg_act_mu;
   logic         [            31:0]               reg_act_scale;
-  spad_line_t                                    reg_win_base         [        2];
-  spad_line_t                                    reg_win_limit        [        2];
+  spad_line_t                                    reg_win_base          [        2];
+  spad_line_t                                    reg_win_limit         [        2];
   logic         [     STATE_W-1:0]               job_reg_state;
   logic         [STEP_FLAGS_W-1:0]               job_reg_step_flags;
   logic         [       IRQ_W-1:0]               job_reg_irq_set;
@@ -132,26 +142,30 @@ module snr_cp
   job_class_e                                    job_reg_err_cls;
   err_e                                          job_reg_err_code;
   logic         [  OP_INDEX_W-1:0]               job_reg_err_index;
-  logic         [            63:0]               stats_reg_value      [NUM_STATS];
+  logic         [            63:0]               stats_reg_value       [NUM_STATS];
+  logic         [   LATENCY_W-1:0]               stats_reg_latency_max;
+  logic                                          reg_stats_freeze;
+  logic         [     AXIL_DW-1:0]               ctx_reg_position      [        2];
+  logic         [     AXIL_DW-1:0]               ctx_reg_loops         [        2];
 
   // RINGS
-  logic         [      AXI_AW-1:0]               ring_base            [        2];
-  logic         [             3:0]               ring_size            [        2];
-  logic         [  RING_PTR_W-1:0]               ring_head            [        2];
-  logic         [  RING_PTR_W-1:0]               ring_tail            [        2];
+  logic         [      AXI_AW-1:0]               ring_base             [        2];
+  logic         [             3:0]               ring_size             [        2];
+  logic         [  RING_PTR_W-1:0]               ring_head             [        2];
+  logic         [  RING_PTR_W-1:0]               ring_tail             [        2];
   logic         [             1:0]               ring_nonempty;
-  logic         [      AXI_AW-1:0]               ring_slot_addr       [        2];
+  logic         [      AXI_AW-1:0]               ring_slot_addr        [        2];
 
   // JOBS
-  job_state_e                                    job_state            [        2];
+  job_state_e                                    job_state             [        2];
   logic         [             1:0]               job_fetch_hold;
   logic         [             1:0]               job_ring_advance;
   logic         [             1:0]               job_ctl_valid;
-  dma_ctl_req_t                                  job_ctl_req          [        2];
+  dma_ctl_req_t                                  job_ctl_req           [        2];
   logic         [             1:0]               ctl_job_grant;
   logic         [             1:0]               ctl_job_rsp_valid;
   logic         [             1:0]               job_desc_load;
-  logic         [            31:0]               job_prog_line        [        2];
+  logic         [            31:0]               job_prog_line         [        2];
   logic         [             1:0]               job_run;
   logic         [             1:0]               job_issue_en;
   logic         [             1:0]               job_may_issue;
@@ -166,18 +180,19 @@ module snr_cp
   logic         [             1:0]               job_discard;
   logic         [             1:0]               job_commit_busy;
   logic         [             1:0]               job_uncommitted;
-  logic         [       IRQ_W-1:0]               job_irq_set          [        2];
+  logic         [       IRQ_W-1:0]               job_irq_set           [        2];
   logic         [             1:0]               job_err_valid;
-  err_e                                          job_err_code         [        2];
-  logic         [  OP_INDEX_W-1:0]               job_err_index        [        2];
+  logic         [             1:0]               job_ctx_err_valid;
+  err_e                                          job_err_code          [        2];
+  logic         [  OP_INDEX_W-1:0]               job_err_index         [        2];
   logic                                          infer_hold;
   logic                                          train_preempted;
 
   // CONTEXTS
   logic         [             1:0]               ctx_idle;
   logic         [             1:0]               ctx_fetch_valid;
-  spad_line_t                                    ctx_fetch_line       [        2];
-  logic         [  OP_INDEX_W-1:0]               ctx_fetch_index      [        2];
+  spad_line_t                                    ctx_fetch_line        [        2];
+  logic         [  OP_INDEX_W-1:0]               ctx_fetch_index       [        2];
   logic         [             1:0]               ctx_fetch_epoch;
   logic         [             1:0]               fetch_ctx_grant;
   logic         [             1:0]               fetch_ctx_rsp_valid;
@@ -186,35 +201,39 @@ module snr_cp
   logic                                          fetch_ctx_rsp_epoch;
   logic                                          fetch_tag_ready;
   logic         [             1:0]               ctx_head_valid;
-  op_entry_t                                     ctx_head             [        2];
-  logic         [    NUM_ARGS-1:0][        31:0] ctx_args             [        2];
+  op_entry_t                                     ctx_head              [        2];
+  logic         [    NUM_ARGS-1:0][        31:0] ctx_args              [        2];
   // The bound checker is the only reader of the observation signals.
   // verilator lint_off UNUSEDSIGNAL
-  logic         [FIFO_COUNT_W-1:0]               ctx_fifo_count       [        2];
-  logic         [FIFO_COUNT_W-1:0]               ctx_inflight         [        2];
-  slot_state_e                                   seq_slot_state       [NUM_UNITS];
-  job_class_e                                    seq_slot_cls         [NUM_UNITS];
-  logic         [   NUM_UNITS-1:0][SB_CNT_W-1:0] seq_issued           [        2];
-  logic         [   NUM_UNITS-1:0][SB_CNT_W-1:0] seq_completed        [        2];
+  logic         [FIFO_COUNT_W-1:0]               ctx_fifo_count        [        2];
+  logic         [FIFO_COUNT_W-1:0]               ctx_inflight          [        2];
+  slot_state_e                                   seq_slot_state        [NUM_UNITS];
+  job_class_e                                    seq_slot_cls          [NUM_UNITS];
+  logic         [   NUM_UNITS-1:0][SB_CNT_W-1:0] seq_issued            [        2];
+  logic         [   NUM_UNITS-1:0][SB_CNT_W-1:0] seq_completed         [        2];
   // verilator lint_on UNUSEDSIGNAL
   logic         [             1:0]               ctx_fifo_push;
   logic         [             1:0]               ctx_fifo_ready;
+  logic         [  OP_INDEX_W-1:0]               ctx_op_index          [        2];
+  logic         [       LOOPS-1:0]               ctx_loop_busy         [        2];
+  logic         [       LOOPS-1:0][  LOOP_W-1:0] ctx_loop_count        [        2];
 
   // SEQUENCER
   logic         [             1:0]               seq_head_pop;
   logic         [             1:0]               seq_quiet;
   logic                                          seq_parked;
   logic         [             1:0]               seq_err_valid;
-  err_e                                          seq_err_code         [        2];
-  logic         [  OP_INDEX_W-1:0]               seq_err_index        [        2];
+  err_e                                          seq_err_code          [        2];
+  logic         [  OP_INDEX_W-1:0]               seq_err_index         [        2];
   logic                                          seq_step_invalid_set;
   logic         [   NUM_UNITS-1:0]               seq_op_valid;
   logic         [   NUM_UNITS-1:0]               unit_op_ready;
-  unit_op_t                                      seq_op               [NUM_UNITS];
+  unit_op_t                                      seq_op                [NUM_UNITS];
   logic         [   NUM_UNITS-1:0]               seq_stop;
   logic         [   NUM_UNITS-1:0]               unit_rsp_valid;
-  unit_rsp_t                                     unit_rsp             [NUM_UNITS];
+  unit_rsp_t                                     unit_rsp              [NUM_UNITS];
   logic         [   NUM_UNITS-1:0]               seq_slot_parked;
+  logic         [   NUM_UNITS-1:0]               seq_unit_busy         [        2];
 
   // REGISTERS
   snr_cp_regs #(
@@ -222,61 +241,65 @@ module snr_cp
       .SPAD_BYTES(SPAD_BYTES),
       .VEC_LANES (VEC_LANES)
   ) u_regs (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .s_axil_awvalid     (s_axil_awvalid),
-      .s_axil_awready     (s_axil_awready),
-      .s_axil_awaddr      (s_axil_awaddr),
-      .s_axil_wvalid      (s_axil_wvalid),
-      .s_axil_wready      (s_axil_wready),
-      .s_axil_wdata       (s_axil_wdata),
-      .s_axil_wstrb       (s_axil_wstrb),
-      .s_axil_bvalid      (s_axil_bvalid),
-      .s_axil_bready      (s_axil_bready),
-      .s_axil_bresp       (s_axil_bresp),
-      .s_axil_arvalid     (s_axil_arvalid),
-      .s_axil_arready     (s_axil_arready),
-      .s_axil_araddr      (s_axil_araddr),
-      .s_axil_rvalid      (s_axil_rvalid),
-      .s_axil_rready      (s_axil_rready),
-      .s_axil_rdata       (s_axil_rdata),
-      .s_axil_rresp       (s_axil_rresp),
-      .irq                (irq),
-      .reg_ring_we        (reg_ring_we),
-      .reg_wdata          (reg_wdata),
-      .reg_wstrb          (reg_wstrb),
-      .ring_reg_base      (ring_base),
-      .ring_reg_size      (ring_size),
-      .ring_reg_head      (ring_head),
-      .ring_reg_tail      (ring_tail),
-      .reg_abort_req      (reg_abort_req),
-      .job_reg_state      (job_reg_state),
-      .job_reg_irq_set    (job_reg_irq_set),
-      .job_reg_err_valid  (job_reg_err_valid),
-      .job_reg_err_cls    (job_reg_err_cls),
-      .job_reg_err_code   (job_reg_err_code),
-      .job_reg_err_index  (job_reg_err_index),
-      .job_reg_any_busy   (job_busy != '0),
-      .reg_tt_busy        (reg_tt_busy),
-      .job_reg_train_copy (job_start[CLS_TRAIN]),
-      .job_reg_infer_copy (job_start[CLS_INFER]),
-      .reg_act_lr         (reg_act_lr),
-      .reg_act_mu         (reg_act_mu),
-      .reg_act_scale      (reg_act_scale),
-      .reg_win_base       (reg_win_base),
-      .reg_win_limit      (reg_win_limit),
-      .cp_tt_prog_valid   (cp_tt_prog_valid),
-      .cp_tt_prog         (cp_tt_prog),
-      .tt_cp_prog_done    (tt_cp_prog_done),
-      .tt_cp_prog_status  (tt_cp_prog_status),
-      .tt_cp_committed    (tt_cp_committed),
-      .tt_cp_dirty        (tt_cp_dirty),
-      .vec_cp_loss        (vec_cp_loss),
-      .opt_cp_norm        (opt_cp_norm),
-      .job_reg_step_flags (job_reg_step_flags),
-      .vec_cp_table_status(vec_cp_table_status),
-      .stats_reg_value    (stats_reg_value),
-      .reg_stats_clear    (reg_stats_clear)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_axil_awvalid       (s_axil_awvalid),
+      .s_axil_awready       (s_axil_awready),
+      .s_axil_awaddr        (s_axil_awaddr),
+      .s_axil_wvalid        (s_axil_wvalid),
+      .s_axil_wready        (s_axil_wready),
+      .s_axil_wdata         (s_axil_wdata),
+      .s_axil_wstrb         (s_axil_wstrb),
+      .s_axil_bvalid        (s_axil_bvalid),
+      .s_axil_bready        (s_axil_bready),
+      .s_axil_bresp         (s_axil_bresp),
+      .s_axil_arvalid       (s_axil_arvalid),
+      .s_axil_arready       (s_axil_arready),
+      .s_axil_araddr        (s_axil_araddr),
+      .s_axil_rvalid        (s_axil_rvalid),
+      .s_axil_rready        (s_axil_rready),
+      .s_axil_rdata         (s_axil_rdata),
+      .s_axil_rresp         (s_axil_rresp),
+      .irq                  (irq),
+      .reg_ring_we          (reg_ring_we),
+      .reg_wdata            (reg_wdata),
+      .reg_wstrb            (reg_wstrb),
+      .ring_reg_base        (ring_base),
+      .ring_reg_size        (ring_size),
+      .ring_reg_head        (ring_head),
+      .ring_reg_tail        (ring_tail),
+      .reg_abort_req        (reg_abort_req),
+      .job_reg_state        (job_reg_state),
+      .job_reg_irq_set      (job_reg_irq_set),
+      .job_reg_err_valid    (job_reg_err_valid),
+      .job_reg_err_cls      (job_reg_err_cls),
+      .job_reg_err_code     (job_reg_err_code),
+      .job_reg_err_index    (job_reg_err_index),
+      .job_reg_any_busy     (job_busy != '0),
+      .reg_tt_busy          (reg_tt_busy),
+      .job_reg_train_copy   (job_start[CLS_TRAIN]),
+      .job_reg_infer_copy   (job_start[CLS_INFER]),
+      .reg_act_lr           (reg_act_lr),
+      .reg_act_mu           (reg_act_mu),
+      .reg_act_scale        (reg_act_scale),
+      .reg_win_base         (reg_win_base),
+      .reg_win_limit        (reg_win_limit),
+      .cp_tt_prog_valid     (cp_tt_prog_valid),
+      .cp_tt_prog           (cp_tt_prog),
+      .tt_cp_prog_done      (tt_cp_prog_done),
+      .tt_cp_prog_status    (tt_cp_prog_status),
+      .tt_cp_committed      (tt_cp_committed),
+      .tt_cp_dirty          (tt_cp_dirty),
+      .vec_cp_loss          (vec_cp_loss),
+      .opt_cp_norm          (opt_cp_norm),
+      .job_reg_step_flags   (job_reg_step_flags),
+      .vec_cp_table_status  (vec_cp_table_status),
+      .ctx_reg_position     (ctx_reg_position),
+      .ctx_reg_loops        (ctx_reg_loops),
+      .stats_reg_value      (stats_reg_value),
+      .stats_reg_latency_max(stats_reg_latency_max),
+      .reg_stats_clear      (reg_stats_clear),
+      .reg_stats_freeze     (reg_stats_freeze)
   );
 
   assign cp_opt_lr    = reg_act_lr;
@@ -378,6 +401,10 @@ module snr_cp
     );
 
     // PROGRAM CONTEXT
+    // A failed status write reports an error but ends no op, so it leaves
+    // the op index alone.
+    assign job_ctx_err_valid[c] = job_err_valid[c] && !job_ring_advance[c];
+
     snr_cp_ctx #(
         .CLS  (CLS),
         .DEPTH(OP_FIFO_DEPTH)
@@ -406,11 +433,19 @@ module snr_cp
         .seq_head_pop       (seq_head_pop[c]),
         .job_head_pop       (job_head_pop[c]),
         .ctx_args           (ctx_args[c]),
+        .job_err_valid      (job_ctx_err_valid[c]),
+        .job_err_index      (job_err_index[c]),
+        .ctx_op_index       (ctx_op_index[c]),
+        .ctx_loop_busy      (ctx_loop_busy[c]),
+        .ctx_loop_count     (ctx_loop_count[c]),
         .ctx_fifo_count     (ctx_fifo_count[c]),
         .ctx_inflight       (ctx_inflight[c]),
         .ctx_fifo_push      (ctx_fifo_push[c]),
         .ctx_fifo_ready     (ctx_fifo_ready[c])
     );
+
+    assign ctx_reg_position[c] = AXIL_DW'({ctx_loop_busy[c], ctx_op_index[c]});
+    assign ctx_reg_loops[c]    = {ctx_loop_count[c][1], ctx_loop_count[c][0]};
   end
 
   // DMA CONTROL PORT
@@ -480,6 +515,7 @@ module snr_cp
       .seq_stop            (seq_stop),
       .unit_rsp_valid      (unit_rsp_valid),
       .unit_rsp            (unit_rsp),
+      .seq_unit_busy       (seq_unit_busy),
       .seq_slot_state      (seq_slot_state),
       .seq_slot_cls        (seq_slot_cls),
       .seq_slot_parked     (seq_slot_parked),
@@ -538,20 +574,36 @@ module snr_cp
   // STATISTICS
   // A preemption is an inference job starting while a training job is active.
   snr_cp_stats u_stats (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .reg_stats_clear  (reg_stats_clear),
-      .dma_cp_busy      (dma_cp_busy),
-      .gemm_cp_busy     (gemm_cp_busy),
-      .vec_cp_busy      (vec_cp_busy),
-      .opt_cp_busy      (opt_cp_busy),
-      .arr_cp_mac_active(arr_cp_mac_active),
-      .gemm_cp_tile_done(gemm_cp_tile_done),
-      .dma_cp_beat      (dma_cp_beat),
-      .job_preempt      (job_start[CLS_INFER] && job_active[CLS_TRAIN]),
-      .job_commit       (cp_tt_commit),
-      .job_uncommitted  (job_uncommitted[CLS_TRAIN]),
-      .stats_reg_value  (stats_reg_value)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .reg_stats_clear      (reg_stats_clear),
+      .reg_stats_freeze     (reg_stats_freeze),
+      .arr_cp_mac_active    (arr_cp_mac_active),
+      .gemm_cp_tile_done    (gemm_cp_tile_done),
+      .job_preempt          (job_start[CLS_INFER] && job_active[CLS_TRAIN]),
+      .job_commit           (cp_tt_commit),
+      .job_uncommitted      (job_uncommitted[CLS_TRAIN]),
+      .job_ring_advance     (job_ring_advance),
+      .seq_unit_busy        (seq_unit_busy),
+      .dma_cp_ld_beat       (dma_cp_ld_beat),
+      .dma_cp_st_beat       (dma_cp_st_beat),
+      .dma_cp_data_burst    (dma_cp_data_burst),
+      .m_axi_arvalid        (m_axi_arvalid),
+      .m_axi_arready        (m_axi_arready),
+      .m_axi_rvalid         (m_axi_rvalid),
+      .m_axi_rready         (m_axi_rready),
+      .m_axi_rlast          (m_axi_rlast),
+      .m_axi_wvalid         (m_axi_wvalid),
+      .m_axi_wready         (m_axi_wready),
+      .m_axi_wlast          (m_axi_wlast),
+      .m_axi_bvalid         (m_axi_bvalid),
+      .m_axi_bready         (m_axi_bready),
+      .port_spad_req_valid  (port_spad_req_valid),
+      .spad_port_req_ready  (spad_port_req_ready),
+      .infer_ring_nonempty  (ring_nonempty[CLS_INFER]),
+      .infer_job_idle       (job_state[CLS_INFER] == JOB_IDLE),
+      .stats_reg_value      (stats_reg_value),
+      .stats_reg_latency_max(stats_reg_latency_max)
   );
 
   // Protection bits are not used, and several job outputs exist for the

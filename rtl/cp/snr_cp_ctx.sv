@@ -38,14 +38,19 @@ module snr_cp_ctx
     input  logic                           job_head_pop,
     output logic      [NUM_ARGS-1:0][31:0] ctx_args,
 
+    // PROGRAM POSITION
+    input  logic                              job_err_valid,
+    input  logic [OP_INDEX_W-1:0]             job_err_index,
+    output logic [OP_INDEX_W-1:0]             ctx_op_index,
+    output logic [     LOOPS-1:0]             ctx_loop_busy,
+    output logic [     LOOPS-1:0][LOOP_W-1:0] ctx_loop_count,
+
     // OBSERVATION
     output logic [COUNT_W-1:0] ctx_fifo_count,
     output logic [COUNT_W-1:0] ctx_inflight,
     output logic               ctx_fifo_push,
     output logic               ctx_fifo_ready
 );
-
-  localparam int unsigned LOOPS = 2;
 
   // FETCH STATE
   logic      [OP_INDEX_W-1:0]       pc_q;  // next op to fetch
@@ -62,6 +67,10 @@ module snr_cp_ctx
   logic      [  NUM_ARGS-1:0][31:0] args_q;
   logic      [     LOOPS-1:0]       loop_busy_q;
   logic      [     LOOPS-1:0][15:0] loop_count_q;
+
+  // PROGRAM POSITION
+  logic      [OP_INDEX_W-1:0]       op_index_q;  // next op to issue, or the op that ended the job
+  logic                             ran_q;  // the program has been running
 
   // FIFO
   op_entry_t                        rsp_entry;
@@ -247,6 +256,37 @@ module snr_cp_ctx
     end
   end
 
+  // PROGRAM POSITION
+  // Only ops leaving the head move the index, so prefetch never shows. The
+  // op that ends a job, or its first error, stays until the next descriptor.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_index_q <= '0;
+      ran_q      <= 1'b0;
+    end else begin
+      if (job_desc_load) begin
+        ran_q <= 1'b0;
+      end else if (job_run) begin
+        ran_q <= 1'b1;
+      end
+
+      if (job_desc_load) begin
+        op_index_q <= '0;
+      end else if (job_err_valid) begin
+        op_index_q <= job_err_index;
+      end else if (job_head_pop) begin
+        op_index_q <= ctx_head.index;
+      end else if (loop_pop) begin
+        op_index_q <= loop_jump ? head_loop.target : fifo_head.index + 1'b1;
+      end else if (seq_head_pop) begin
+        op_index_q <= fifo_head.index + 1'b1;
+      end
+    end
+  end
+
+  assign ctx_op_index = (ran_q || job_run) ? op_index_q : OP_INDEX_NONE;
+  assign ctx_loop_busy = loop_busy_q;
+  assign ctx_loop_count = loop_count_q;
   assign ctx_args = args_q;
   assign ctx_idle = !fifo_valid && (inflight_q == '0);
   assign ctx_fifo_count = fifo_count;

@@ -10,8 +10,14 @@ package snr_cp_pkg;
   localparam int unsigned RING_PTR_W = RING_SIZE_MAX + 1;  // slot index and wrap bit
   localparam int unsigned SB_CNT_W = 2;  // scoreboard counters, one op per unit in flight
   localparam int unsigned OP_FIFO_DEPTH = 4;
-  localparam int unsigned NUM_STATS = 11;
+  localparam int unsigned LOOPS = 2;  // loop counters per context
+  localparam int unsigned LOOP_W = 16;
+  localparam int unsigned NUM_STATS = 27;
   localparam int unsigned STAT_W = $clog2(NUM_STATS);
+  localparam int unsigned STAT_UNITS = 5;  // unit numbers of the busy counters, store engine last
+  localparam int unsigned SPAD_GROUPS = 5;
+  localparam int unsigned AXI_OPEN_W = 5;  // open bursts of one direction, 16 at most
+  localparam int unsigned LATENCY_W = 32;
 
   // OP FIFO ENTRY
   typedef enum logic [2:0] {
@@ -53,23 +59,32 @@ package snr_cp_pkg;
   } slot_state_e;
 
   // STATISTICS
-  typedef enum logic [3:0] {
-    STAT_CYCLES    = 4'd0,
-    STAT_DMA_BUSY  = 4'd1,
-    STAT_GEMM_BUSY = 4'd2,
-    STAT_VEC_BUSY  = 4'd3,
-    STAT_OPT_BUSY  = 4'd4,
-    STAT_MAC       = 4'd5,
-    STAT_TILES     = 4'd6,
-    STAT_PREEMPT   = 4'd7,
-    STAT_COMMITS   = 4'd8,
-    STAT_DISCARDS  = 4'd9,
-    STAT_DMA_BYTES = 4'd10
+  // Busy counter of class c and unit u is STAT_BUSY + STAT_UNITS * c + u.
+  typedef enum logic [STAT_W-1:0] {
+    STAT_CYCLES         = 5'd0,
+    STAT_MAC            = 5'd1,
+    STAT_TILES          = 5'd2,
+    STAT_PREEMPT        = 5'd3,
+    STAT_COMMITS        = 5'd4,
+    STAT_DISCARDS       = 5'd5,
+    STAT_JOBS_TRAIN     = 5'd6,
+    STAT_JOBS_INFER     = 5'd7,
+    STAT_BYTES_LOADED   = 5'd8,
+    STAT_BYTES_STORED   = 5'd9,
+    STAT_AXI_RD_WAIT    = 5'd10,
+    STAT_AXI_WR_WAIT    = 5'd11,
+    STAT_SPAD_WAIT_GEMM = 5'd12,
+    STAT_SPAD_WAIT_VEC  = 5'd13,
+    STAT_SPAD_WAIT_OPT  = 5'd14,
+    STAT_SPAD_WAIT_DMA  = 5'd15,
+    STAT_SPAD_WAIT_CP   = 5'd16,
+    STAT_BUSY           = 5'd17
   } stat_e;
 
   // REGISTER MAP
   localparam logic [AXIL_AW-1:0] REG_ID = 12'h000;
   localparam logic [AXIL_AW-1:0] REG_BUILD = 12'h004;
+  localparam logic [AXIL_AW-1:0] REG_VERSION = 12'h008;
   localparam logic [AXIL_AW-1:0] REG_IRQ_STATUS = 12'h010;
   localparam logic [AXIL_AW-1:0] REG_IRQ_ENABLE = 12'h014;
   localparam logic [AXIL_AW-1:0] REG_ABORT = 12'h018;
@@ -112,10 +127,18 @@ package snr_cp_pkg;
   localparam logic [AXIL_AW-1:0] REG_NORM_HI = 12'h10C;
   localparam logic [AXIL_AW-1:0] REG_STEP_FLAGS = 12'h110;
   localparam logic [AXIL_AW-1:0] REG_TABLE_STATUS = 12'h114;
+  localparam logic [AXIL_AW-1:0] REG_TRAIN_CTX = 12'h120;
+  localparam logic [AXIL_AW-1:0] REG_TRAIN_LOOP = 12'h124;
+  localparam logic [AXIL_AW-1:0] REG_INFER_CTX = 12'h128;
+  localparam logic [AXIL_AW-1:0] REG_INFER_LOOP = 12'h12C;
   localparam logic [AXIL_AW-1:0] REG_STATS = 12'h200;
+  localparam logic [AXIL_AW-1:0] REG_INFER_LATENCY_MAX = 12'h2E0;
+  localparam logic [AXIL_AW-1:0] REG_STATS_FREEZE = 12'h2F8;
   localparam logic [AXIL_AW-1:0] REG_STATS_CLEAR = 12'h2FC;
 
   localparam logic [AXIL_DW-1:0] ID_VALUE = 32'h534E_5231;
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
 
   // STATUS REGISTER BITS
   localparam int unsigned STATE_TRAIN_ACTIVE = 0;

@@ -73,9 +73,15 @@ module snr_cp_regs
     input logic [STEP_FLAGS_W-1:0] job_reg_step_flags,
     input logic [            23:0] vec_cp_table_status,
 
+    // PROGRAM CONTEXTS
+    input logic [AXIL_DW-1:0] ctx_reg_position[2],
+    input logic [AXIL_DW-1:0] ctx_reg_loops   [2],
+
     // STATISTICS
-    input  logic [63:0] stats_reg_value[NUM_STATS],
-    output logic        reg_stats_clear
+    input  logic [         63:0] stats_reg_value      [NUM_STATS],
+    input  logic [LATENCY_W-1:0] stats_reg_latency_max,
+    output logic                 reg_stats_clear,
+    output logic                 reg_stats_freeze
 );
 
   localparam int unsigned SPAD_LINES_LOG2 = $clog2(SPAD_BYTES / LINE_BYTES);
@@ -83,6 +89,8 @@ module snr_cp_regs
   localparam logic [AXIL_DW-1:0] BUILD_VALUE = {
     8'd0, 8'(SPAD_LINES_LOG2), 8'(VEC_LANES), 8'(ARRAY)
   };
+  localparam logic [AXIL_DW-1:0] VERSION_VALUE = {16'd0, VERSION_MAJOR, VERSION_MINOR};
+  localparam logic [AXIL_AW-1:0] STATS_END = REG_STATS + AXIL_AW'(NUM_STATS * 8);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -147,10 +155,11 @@ module snr_cp_regs
   logic                                    tt_cmd_busy;
   tt_prog_t                                tt_prog_q;
   logic                                    tt_prog_valid_q;
+  logic                                    stats_freeze_q;
 
   // 64-BIT READ LATCH
-  logic            [(1<<STAT_W)-1:0][63:0] stat_value;
-  logic            [(1<<STAT_W)-1:0][31:0] stat_hi_q;  // HI word captured by the LO read
+  logic            [(1<<STAT_W)-1:0][31:0] stat_lo;
+  logic            [(1<<STAT_W)-1:0][31:0] stat_hi;  // HI word captured by the LO read
   logic                                    rd_stat_lo;
   logic                                    rd_stat_hi;
   logic            [     STAT_W-1:0]       rd_stat;
@@ -169,20 +178,22 @@ module snr_cp_regs
     logic listed;
     listed = 1'b0;
     case (word)
-      REG_ID, REG_BUILD, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ABORT, REG_STATE, REG_ERR_INFO,
+      REG_ID, REG_BUILD, REG_VERSION, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ABORT, REG_STATE, REG_ERR_INFO,
       REG_CFG_LR, REG_CFG_MU, REG_CFG_GSCALE, REG_CFG_TWIN_BASE, REG_CFG_TWIN_LIMIT,
       REG_INF_WIN_BASE, REG_INF_WIN_LIMIT, REG_ACT_LR, REG_ACT_MU, REG_ACT_GSCALE,
       REG_ACT_TWIN_BASE, REG_ACT_TWIN_LIMIT, REG_TT_INDEX, REG_TT_BASE0_LO, REG_TT_BASE0_HI,
       REG_TT_BASE1_LO, REG_TT_BASE1_HI, REG_TT_SIZE, REG_TT_CMD, REG_TT_STATUS,
       REG_TT_COMMITTED_LO, REG_TT_COMMITTED_HI, REG_TT_DIRTY_LO, REG_TT_DIRTY_HI, REG_LOSS_LO,
-      REG_LOSS_HI, REG_NORM_LO, REG_NORM_HI, REG_STEP_FLAGS, REG_TABLE_STATUS, REG_STATS_CLEAR:
+      REG_LOSS_HI, REG_NORM_LO, REG_NORM_HI, REG_STEP_FLAGS, REG_TABLE_STATUS, REG_TRAIN_CTX,
+      REG_TRAIN_LOOP, REG_INFER_CTX, REG_INFER_LOOP, REG_INFER_LATENCY_MAX, REG_STATS_FREEZE,
+      REG_STATS_CLEAR:
       listed = 1'b1;
       REG_TRAIN_RING + RING_BASE_LO, REG_TRAIN_RING + RING_BASE_HI, REG_TRAIN_RING + RING_SIZE,
       REG_TRAIN_RING + RING_TAIL, REG_TRAIN_RING + RING_HEAD, REG_INFER_RING + RING_BASE_LO,
       REG_INFER_RING + RING_BASE_HI, REG_INFER_RING + RING_SIZE, REG_INFER_RING + RING_TAIL,
       REG_INFER_RING + RING_HEAD:
       listed = 1'b1;
-      default: listed = (word >= REG_STATS) && (word < REG_STATS + AXIL_AW'(NUM_STATS * 8));
+      default: listed = (word >= REG_STATS) && (word < STATS_END);
     endcase
     return listed;
   endfunction
@@ -241,6 +252,16 @@ module snr_cp_regs
   assign reg_wstrb = w_strb_q;
   assign reg_abort_req = wr_fire && (wr_addr == REG_ABORT) && w_strb_q[0] && w_data_q[0];
   assign reg_stats_clear = wr_fire && (wr_addr == REG_STATS_CLEAR);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stats_freeze_q <= 1'b0;
+    end else if (wr_fire && (wr_addr == REG_STATS_FREEZE) && w_strb_q[0]) begin
+      stats_freeze_q <= w_data_q[0];
+    end
+  end
+
+  assign reg_stats_freeze = stats_freeze_q;
 
   for (genvar c = 0; c < 2; c++) begin : g_ring_we
     localparam logic [AXIL_AW-1:0] BLOCK = (c == int'(CLS_TRAIN)) ? REG_TRAIN_RING : REG_INFER_RING;
@@ -419,18 +440,31 @@ module snr_cp_regs
 
   // Each statistics counter keeps the HI word seen by its last LO read, so
   // a LO then HI pair is consistent. LOSS and NORM read live.
-  always_comb begin
-    stat_value = '0;
-    for (int k = 0; k < NUM_STATS; k++) begin
-      stat_value[k] = stats_reg_value[k];
+  for (genvar k = 0; k < (1 << STAT_W); k++) begin : g_stat
+    if (k < NUM_STATS) begin : g_counter
+      logic [31:0] hi_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hi_q <= '0;
+        end else if (reg_stats_clear) begin
+          hi_q <= '0;
+        end else if (rd_fire && rd_stat_lo && (rd_stat == STAT_W'(k))) begin
+          hi_q <= stats_reg_value[k][63:32];
+        end
+      end
+
+      assign stat_lo[k] = stats_reg_value[k][31:0];
+      assign stat_hi[k] = hi_q;
+    end else begin : g_none
+      assign stat_lo[k] = '0;
+      assign stat_hi[k] = '0;
     end
   end
 
-  assign rd_stat = STAT_W'(rd_addr[6:3]);
-  assign rd_stat_lo = (rd_addr >= REG_STATS) && (rd_addr < REG_STATS + AXIL_AW'(NUM_STATS * 8)) &&
-      !rd_addr[2];
-  assign rd_stat_hi = (rd_addr >= REG_STATS) && (rd_addr < REG_STATS + AXIL_AW'(NUM_STATS * 8)) &&
-      rd_addr[2];
+  assign rd_stat = rd_addr[3+:STAT_W];
+  assign rd_stat_lo = (rd_addr >= REG_STATS) && (rd_addr < STATS_END) && !rd_addr[2];
+  assign rd_stat_hi = (rd_addr >= REG_STATS) && (rd_addr < STATS_END) && rd_addr[2];
 
   // READ MUX
   logic [AXIL_DW-1:0] rd_value;
@@ -438,13 +472,14 @@ module snr_cp_regs
   always_comb begin
     rd_value = '0;
     if (rd_stat_lo) begin
-      rd_value = stat_value[rd_stat][31:0];
+      rd_value = stat_lo[rd_stat];
     end else if (rd_stat_hi) begin
-      rd_value = stat_hi_q[rd_stat];
+      rd_value = stat_hi[rd_stat];
     end else begin
       case (rd_addr)
         REG_ID: rd_value = ID_VALUE;
         REG_BUILD: rd_value = BUILD_VALUE;
+        REG_VERSION: rd_value = VERSION_VALUE;
         REG_IRQ_STATUS: rd_value = 32'(irq_status_q);
         REG_IRQ_ENABLE: rd_value = 32'(irq_enable_q);
         REG_STATE: rd_value = 32'(job_reg_state);
@@ -490,6 +525,12 @@ module snr_cp_regs
         REG_NORM_HI: rd_value = opt_cp_norm[63:32];
         REG_STEP_FLAGS: rd_value = 32'(job_reg_step_flags);
         REG_TABLE_STATUS: rd_value = 32'(vec_cp_table_status);
+        REG_TRAIN_CTX: rd_value = ctx_reg_position[CLS_TRAIN];
+        REG_TRAIN_LOOP: rd_value = ctx_reg_loops[CLS_TRAIN];
+        REG_INFER_CTX: rd_value = ctx_reg_position[CLS_INFER];
+        REG_INFER_LOOP: rd_value = ctx_reg_loops[CLS_INFER];
+        REG_INFER_LATENCY_MAX: rd_value = stats_reg_latency_max;
+        REG_STATS_FREEZE: rd_value = 32'(stats_freeze_q);
         default: rd_value = '0;
       endcase
     end
@@ -500,7 +541,6 @@ module snr_cp_regs
       ar_full_q <= 1'b0;
       rvalid_q  <= 1'b0;
       rresp_q   <= RESP_OKAY;
-      stat_hi_q <= '0;
       rdata_q   <= '0;
     end else begin
       if (s_axil_arvalid && s_axil_arready) begin
@@ -513,11 +553,6 @@ module snr_cp_regs
         rresp_q  <= rd_listed ? RESP_OKAY : RESP_SLVERR;
       end else if (s_axil_rready) begin
         rvalid_q <= 1'b0;
-      end
-      if (reg_stats_clear) begin
-        stat_hi_q <= '0;
-      end else if (rd_fire && rd_stat_lo) begin
-        stat_hi_q[rd_stat] <= stat_value[rd_stat][63:32];
       end
       if (rd_fire) begin
         rdata_q <= rd_listed ? rd_value : '0;

@@ -32,6 +32,7 @@ module snr_cp_seq
     output logic      [NUM_UNITS-1:0] seq_stop,
     input  logic      [NUM_UNITS-1:0] unit_rsp_valid,
     input  unit_rsp_t                 unit_rsp      [NUM_UNITS],
+    output logic      [NUM_UNITS-1:0] seq_unit_busy [        2],
 
     // OBSERVATION
     output slot_state_e                               seq_slot_state [NUM_UNITS],
@@ -260,6 +261,9 @@ module snr_cp_seq
     assign cls_q[u] = owner_q;
     assign parked_q[u] = park_q;
     assign seq_op_valid[u] = (state_q == SLOT_PEND);
+    for (genvar c = 0; c < 2; c++) begin : g_busy
+      assign seq_unit_busy[c][u] = (state_q == SLOT_RUN) && (owner_q == job_class_e'(c));
+    end
     assign seq_stop[u] = stop_q;
   end
 

@@ -84,8 +84,10 @@ module snr_dma
     input  logic                      spad_dma_w_req_ready,
     output spad_req_t                 dma_spad_w_req,
 
-    output logic dma_cp_busy,
-    output logic dma_cp_beat
+    output logic       dma_cp_busy,
+    output logic       dma_cp_ld_beat,
+    output logic       dma_cp_st_beat,
+    output logic [1:0] dma_cp_data_burst
 );
 
   // OP FRONT END TO ADDRESS GENERATOR
@@ -342,19 +344,53 @@ module snr_dma
   // A new error in the cycle of a clear is kept, so no error is lost.
   logic [1:0] wr_err_q;
   logic [1:0] rd_err_q;
-  logic       beat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_err_q <= '0;
       rd_err_q <= '0;
-      beat_q   <= 1'b0;
     end else begin
       wr_err_q <= (wr_err_q & ~cp_dma_flag_clear) | wr_class_err;
       rd_err_q <= (rd_err_q & ~cp_dma_flag_clear) | rd_class_err;
-      beat_q   <= rd_data_beat || wr_data_beat;
     end
   end
+
+  // STATISTICS EVENTS
+  // These copy the kind and class of the burst in the AR and AW registers,
+  // which load exactly when a burst is taken. A store burst is taken from the
+  // pending queue while its own op is current, because an op answers only
+  // with that queue empty.
+  logic       ar_data_q;
+  logic       aw_data_q;
+  job_class_e ar_cls_q;
+  job_class_e aw_cls_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_data_q <= 1'b0;
+      aw_data_q <= 1'b0;
+      ar_cls_q  <= CLS_TRAIN;
+      aw_cls_q  <= CLS_TRAIN;
+    end else begin
+      if (rd_ctl_take || rd_data_take) begin
+        ar_data_q <= rd_data_take;
+        ar_cls_q  <= agen_cls;
+      end
+      if (wr_ctl_take || wr_data_issue) begin
+        aw_data_q <= wr_data_issue;
+        aw_cls_q  <= agen_cls;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_data_burst
+    assign dma_cp_data_burst[c] =
+        (m_axi_arvalid && m_axi_arready && ar_data_q && (ar_cls_q == job_class_e'(c))) ||
+        (m_axi_awvalid && m_axi_awready && aw_data_q && (aw_cls_q == job_class_e'(c)));
+  end
+
+  assign dma_cp_ld_beat = rd_data_beat;
+  assign dma_cp_st_beat = wr_data_beat;
 
   for (genvar c = 0; c < 2; c++) begin : g_pending
     assign dma_cp_wr_pending[c] = (wr_class_count[c] != '0);
@@ -362,6 +398,5 @@ module snr_dma
 
   assign dma_cp_wr_err = wr_err_q;
   assign dma_cp_rd_err = rd_err_q;
-  assign dma_cp_beat   = beat_q;
 
 endmodule

@@ -135,7 +135,9 @@ module snr_npu_top
   logic        vec_cp_loss_sat, opt_cp_norm_sat;
   logic [23:0] vec_cp_table_status;
   logic        dma_cp_busy, gemm_cp_busy, vec_cp_busy, opt_cp_busy;
-  logic        arr_cp_mac_active, gemm_cp_tile_done, dma_cp_beat;
+  logic        arr_cp_mac_active, gemm_cp_tile_done;
+  logic        dma_cp_ld_beat, dma_cp_st_beat;
+  logic [1:0]  dma_cp_data_burst;
 
   // COMMAND PROCESSOR
   snr_cp #(
@@ -224,13 +226,23 @@ module snr_npu_top
       .opt_cp_norm          (opt_cp_norm),
       .opt_cp_norm_sat      (opt_cp_norm_sat),
       .vec_cp_table_status  (vec_cp_table_status),
-      .dma_cp_busy          (dma_cp_busy),
-      .gemm_cp_busy         (gemm_cp_busy),
-      .vec_cp_busy          (vec_cp_busy),
-      .opt_cp_busy          (opt_cp_busy),
       .arr_cp_mac_active    (arr_cp_mac_active),
       .gemm_cp_tile_done    (gemm_cp_tile_done),
-      .dma_cp_beat          (dma_cp_beat)
+      .dma_cp_ld_beat       (dma_cp_ld_beat),
+      .dma_cp_st_beat       (dma_cp_st_beat),
+      .dma_cp_data_burst    (dma_cp_data_burst),
+      .m_axi_arvalid        (m_axi_arvalid),
+      .m_axi_arready        (m_axi_arready),
+      .m_axi_rvalid         (m_axi_rvalid),
+      .m_axi_rready         (m_axi_rready),
+      .m_axi_rlast          (m_axi_rlast),
+      .m_axi_wvalid         (m_axi_wvalid),
+      .m_axi_wready         (m_axi_wready),
+      .m_axi_wlast          (m_axi_wlast),
+      .m_axi_bvalid         (m_axi_bvalid),
+      .m_axi_bready         (m_axi_bready),
+      .port_spad_req_valid  (port_spad_req_valid),
+      .spad_port_req_ready  (spad_port_req_ready)
   );
 
   // TENSOR VERSION TABLE
@@ -326,7 +338,9 @@ module snr_npu_top
       .spad_dma_w_req_ready (spad_port_req_ready[SPAD_PORT_DMA_W]),
       .dma_spad_w_req       (port_spad_req[SPAD_PORT_DMA_W]),
       .dma_cp_busy          (dma_cp_busy),
-      .dma_cp_beat          (dma_cp_beat)
+      .dma_cp_ld_beat       (dma_cp_ld_beat),
+      .dma_cp_st_beat       (dma_cp_st_beat),
+      .dma_cp_data_burst    (dma_cp_data_burst)
   );
 
   // GEMM: OPERAND STAGER AND MATRIX ARRAY
@@ -447,6 +461,11 @@ module snr_npu_top
       .fence_cp_ctl_rsp_valid (fence_cp_ctl_rsp_valid),
       .fence_cp_ctl_rsp       (fence_cp_ctl_rsp)
   );
+
+  // The statistics take unit busy time from the op slots of the command
+  // processor, so the units' own busy outputs serve only their testbenches.
+  logic unused_unit_busy;
+  assign unused_unit_busy = ^{dma_cp_busy, gemm_cp_busy, vec_cp_busy, opt_cp_busy};
 
   // Write-only ports carry no read responses.
   logic unused_write_rsp;

@@ -119,8 +119,25 @@ module snr_cp_tb;
   logic                             norm_sat = 1'b0;
   logic            [          23:0] table_status = '0;
   logic                             mac_active;
+  logic            [           1:0] dma_data_burst;
+  logic            [SPAD_PORTS-1:0] port_req_valid;
+  logic            [SPAD_PORTS-1:0] port_req_ready;
 
   assign mac_active = unit_busy[UNIT_GEMM];
+
+  // The behavioural DMA has no bus, so its op handshake stands for the
+  // first data burst of the op.
+  for (genvar c = 0; c < 2; c++) begin : g_data_burst
+    assign dma_data_burst[c] = op_valid[UNIT_DMA] && op_ready[UNIT_DMA] &&
+        (op[UNIT_DMA].cls == job_class_e'(c));
+  end
+
+  always_comb begin
+    port_req_valid = '0;
+    port_req_ready = '0;
+    port_req_valid[SPAD_PORT_CP_R] = spad_req_valid;
+    port_req_ready[SPAD_PORT_CP_R] = spad_req_ready;
+  end
 
   snr_cp #(
       .ARRAY     (ARRAY),
@@ -208,13 +225,23 @@ module snr_cp_tb;
       .opt_cp_norm         (norm),
       .opt_cp_norm_sat     (norm_sat),
       .vec_cp_table_status (table_status),
-      .dma_cp_busy         (unit_busy[UNIT_DMA]),
-      .gemm_cp_busy        (unit_busy[UNIT_GEMM]),
-      .vec_cp_busy         (unit_busy[UNIT_VEC]),
-      .opt_cp_busy         (unit_busy[UNIT_OPT]),
       .arr_cp_mac_active   (mac_active),
       .gemm_cp_tile_done   (unit_pulse[UNIT_GEMM]),
-      .dma_cp_beat         (unit_pulse[UNIT_DMA])
+      .dma_cp_ld_beat      (unit_pulse[UNIT_DMA]),
+      .dma_cp_st_beat      (1'b0),
+      .dma_cp_data_burst   (dma_data_burst),
+      .m_axi_arvalid       (1'b0),
+      .m_axi_arready       (1'b0),
+      .m_axi_rvalid        (1'b0),
+      .m_axi_rready        (1'b0),
+      .m_axi_rlast         (1'b0),
+      .m_axi_wvalid        (1'b0),
+      .m_axi_wready        (1'b0),
+      .m_axi_wlast         (1'b0),
+      .m_axi_bvalid        (1'b0),
+      .m_axi_bready        (1'b0),
+      .port_spad_req_valid (port_req_valid),
+      .spad_port_req_ready (port_req_ready)
   );
 
   // BEHAVIOURAL MODELS

@@ -75,14 +75,22 @@ task automatic t_registers();
   reset_dut();
   expect_reg(REG_ID, 32'h534E_5231, "ID");
   expect_reg(REG_BUILD, {8'd0, 8'd15, 8'd16, 8'd32}, "BUILD");
-  axil_read(12'h008, d);
-  if ((last_rresp != 2'b10) || (d != 0)) fail("read of 0x008 is not SLVERR with zero data");
-  axil_read(12'h258, d);
-  if (last_rresp != 2'b10) fail("read of 0x258 is not SLVERR");
+  expect_reg(REG_VERSION, 32'h0000_0100, "VERSION");
+  axil_read(12'h00C, d);
+  if ((last_rresp != 2'b10) || (d != 0)) fail("read of 0x00C is not SLVERR with zero data");
+  axil_read(12'h2D8, d);
+  if (last_rresp != 2'b10) fail("read of 0x2D8 is not SLVERR");
+  axil_read(12'h2F4, d);
+  if (last_rresp != 2'b10) fail("read of 0x2F4 is not SLVERR");
   axil_write(12'h024, 32'h1, 4'hF, 0);
   if (last_bresp != 2'b10) fail("write of 0x024 is not SLVERR");
-  axil_write(12'h2F8, 32'h1, 4'hF, 0);
-  if (last_bresp != 2'b10) fail("write of 0x2F8 is not SLVERR");
+  axil_write(12'h2E4, 32'h1, 4'hF, 0);
+  if (last_bresp != 2'b10) fail("write of 0x2E4 is not SLVERR");
+  expect_reg(REG_TRAIN_CTX, 32'h0000_FFFF, "TRAIN_CTX after reset");
+  expect_reg(REG_INFER_CTX, 32'h0000_FFFF, "INFER_CTX after reset");
+  expect_reg(REG_TRAIN_LOOP, 32'h0, "TRAIN_LOOP after reset");
+  expect_reg(REG_INFER_LATENCY_MAX, 32'h0, "INFER_LATENCY_MAX after reset");
+  expect_reg(REG_STATS_FREEZE, 32'h0, "STATS_FREEZE after reset");
   axil_write(REG_ID, 32'h0);
   expect_reg(REG_ID, 32'h534E_5231, "ID after a write");
 
@@ -151,6 +159,18 @@ task automatic t_registers();
   read_stat(STAT_CYCLES, a);
   if (a > 20) fail($sformatf("cycle counter %0d after a clear", a));
   expect_reg(AXIL_AW'(stat_reg(STAT_TILES) + 4), 32'h0, "statistics HI before its LO read");
+  axil_write(REG_STATS_FREEZE, 32'h3);
+  expect_reg(REG_STATS_FREEZE, 32'h1, "STATS_FREEZE width");
+  read_stat(STAT_CYCLES, a);
+  wait_cycles(10);
+  read_stat(STAT_CYCLES, b);
+  if (b != a) fail($sformatf("cycle counter moved from %0d to %0d while frozen", a, b));
+  axil_write(REG_STATS_CLEAR, 0);
+  read_stat(STAT_CYCLES, a);
+  if (a != 0) fail($sformatf("cycle counter %0d after a clear while frozen", a));
+  axil_write(REG_STATS_FREEZE, 32'h0);
+  read_stat(STAT_CYCLES, b);
+  if (b == 0) fail("cycle counter does not resume after the freeze");
 
   // a TT_CMD write without byte 0 is a kind 0 command
   axil_write(REG_TT_CMD, 32'h2, 4'b0010);
@@ -187,7 +207,7 @@ task automatic t_train_commit();
   if (value != 1) fail($sformatf("commit counter %0d", value));
   read_stat(STAT_TILES, value);
   if (value != 6) fail($sformatf("tile counter %0d, expected 6", value));
-  read_stat(STAT_DMA_BYTES, value);
+  read_stat(STAT_BYTES_LOADED, value);
   if (value != 7 * 16) fail($sformatf("DMA byte counter %0d", value));
 
   // A shadow write during a job waits for the next job.
@@ -386,6 +406,8 @@ task automatic latency_case(input string what, input prog_t tp, input int unsign
   $display("  %s: first inference DMA %0d cycles after the doorbell", what, latency);
   if (first_infer_dma_cycle == 0 || latency >= 5000)
     fail($sformatf("%s: latency %0d", what, latency));
+  // The measurement starts in the cycle in which BVALID of the tail write rises.
+  expect_reg(REG_INFER_LATENCY_MAX, 32'(latency - 1), {what, ": INFER_LATENCY_MAX"});
   if (at_commit && !(pin_cycle > flip_cycle)) fail("inference pinned before the commit flip");
   wait_status(0, taddr, st);
   check_status({what, " training"}, st, ST_COMMITTED);
