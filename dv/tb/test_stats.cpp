@@ -17,6 +17,7 @@ constexpr uint64_t kDiscardData = 0x40000;
 constexpr uint64_t kAbortData = 0x50000;
 constexpr uint64_t kInferData = 0x60000;  // inference job j at kInferData + 0x1000 * j
 constexpr uint64_t kInferSlot = 0x1000;
+constexpr uint64_t kBusyData = 0x66000;
 
 const char* const kCounterNames[kCounters] = {
     "CYCLES",        "MAC_ACTIVE",    "TILES",        "PREEMPTIONS",   "COMMITS",      "DISCARDS",
@@ -111,13 +112,14 @@ class StatsTest {
   Program infer_no_burst();
   Program train_loop_gemm();
   Program train_discard();
+  Program train_all_units();
   Program train_abort();
   uint64_t submit(unsigned cls, const Program& program, const std::array<uint32_t, 8>& args = {});
   uint64_t infer_job(const std::string& name, unsigned slot, bool slow);
   void wait_all(uint64_t cycles) { h_.wait_jobs(cycles); }
 
   // CHECKS
-  void check_counters(const std::string& when, bool frozen);
+  void check_counters(const std::string& when, bool frozen, bool verbose = false);
   void check_context(const std::string& when);
   void check_offsets();
   uint64_t model_value(unsigned index) const { return h_.model.stats[index]; }
@@ -231,6 +233,77 @@ Program StatsTest::train_loop_gemm() {
   return p;
 }
 
+// GEMM, vector, optimizer and a load at once on independent lines. The
+// GEMM rereads one row of each operand (pitch 0) for four long tiles, a
+// loop of small vector ops keeps the op fetch reading meanwhile, and a
+// vector add of wide rows follows.
+Program StatsTest::train_all_units() {
+  const unsigned a = h_.build.array;
+  const uint16_t m = static_cast<uint16_t>(2 * a), n = static_cast<uint16_t>(2 * a), k = 1024;
+  const uint16_t k_lines = static_cast<uint16_t>(row_lines(k, SNR_FMT_INT16));
+  const uint16_t out_lines = static_cast<uint16_t>(row_lines(n, SNR_FMT_INT16));
+  const uint16_t rows = 16, cols = 512, vec_lines = 16, count = 2048;
+  const uint64_t vec_bytes = uint64_t{rows} * cols * 2;
+  const uint64_t src = kBusyData, vec_src = src + 4 * k, opt_src = vec_src + 2 * vec_bytes;
+  const uint64_t extra_src = opt_src + 2 * count * 4u;
+  h_.mem_load(kScratch0 + src, random_elems(h_.rng, 2 * k, SNR_FMT_INT16, -100, 100));
+  h_.mem_load(kScratch0 + vec_src, random_elems(h_.rng, vec_bytes, SNR_FMT_INT16, -5000, 5000));
+  h_.mem_load(kScratch0 + opt_src, random_elems(h_.rng, 2 * count, SNR_FMT_INT32, -100000, 100000));
+  h_.mem_load(kScratch0 + extra_src, random_bytes(h_.rng, 64 * 256));
+
+  uint32_t next = layout_.train_data;
+  auto alloc = [&](uint32_t lines) {
+    const uint32_t line = next;
+    next += lines;
+    return line;
+  };
+  const uint32_t la = alloc(k_lines), lb = alloc(k_lines), lc = alloc(m * out_lines);
+  const uint32_t x = alloc(rows * vec_lines), y = alloc(rows * vec_lines), sum = alloc(rows * vec_lines);
+  const uint32_t grad = alloc(count * 4 / SNR_LINE_BYTES), accum = alloc(count * 4 / SNR_LINE_BYTES);
+  const uint32_t extra = alloc(64 * 4), small_sum = alloc(1);
+
+  Program p;
+  p.load(0, kEntryIn, src, 2 * k * 2, 2 * k * 2, 1, la, 2 * k_lines);
+  p.load(0, kEntryIn, vec_src, cols * 2, cols * 2, 2 * rows, x, vec_lines);
+  p.load(0, kEntryIn, opt_src, 64, 64, 2 * count * 4 / 64, grad, 1);
+  GemmArgs g;
+  g.mode = SNR_GEMM_ABT;
+  g.m = m;
+  g.n = n;
+  g.k = k;
+  g.m0 = 3;
+  g.out_fmt = SNR_FMT_INT16;
+  g.out_shift = 16;
+  g.a = ref(la, 0, SNR_FMT_INT16);
+  g.b = ref(lb, 0, SNR_FMT_INT16);
+  g.c = ref(lc, out_lines, SNR_FMT_INT16);
+  p.gemm(SNR_WAIT_DMA, g);
+  OptArgs acc;
+  acc.fn = SNR_OPT_ACC;
+  acc.count = count;
+  acc.r[0] = ref(grad, 1, SNR_FMT_INT32, 16);
+  acc.r[1] = ref(accum, 1, SNR_FMT_INT32, 16);
+  p.opt(SNR_WAIT_DMA, acc);
+  p.load(0, kEntryIn, extra_src, 256, 256, 64, extra, 4);
+  VecArgs add;
+  add.fn = SNR_VEC_ADD;
+  add.rows = 1;
+  add.cols = 32;
+  add.r[0] = ref(x, vec_lines, SNR_FMT_INT16);
+  add.r[1] = ref(y, vec_lines, SNR_FMT_INT16);
+  add.r[3] = ref(small_sum, 1, SNR_FMT_INT16);
+  const unsigned body = p.vec(SNR_WAIT_DMA, add);
+  p.loop(1, static_cast<uint16_t>(body), 120);
+  add.rows = rows;
+  add.cols = cols;
+  add.r[3] = ref(sum, vec_lines, SNR_FMT_INT16);
+  p.vec(SNR_WAIT_VEC, add);
+  p.store(SNR_WAIT_VEC, kEntryOut, kBusyData, cols * 2, cols * 2, rows, sum, vec_lines);
+  p.end();
+  gemms_.push_back({m, n, k});
+  return p;
+}
+
 // A GRAD scale that saturates, so the COMMIT discards the step.
 Program StatsTest::train_discard() {
   const uint32_t in = layout_.train_data, out = in + 64;
@@ -289,7 +362,7 @@ void StatsTest::check_context(const std::string& when) {
 
 // Reads every counter, low word then high word, and compares it with the
 // model or the probe. Frozen counters must also equal the first frozen read.
-void StatsTest::check_counters(const std::string& when, bool frozen) {
+void StatsTest::check_counters(const std::string& when, bool frozen, bool verbose) {
   const unsigned array = h_.build.array;
   for (unsigned n = 0; n < kCounters; ++n) {
     const Access lo = read_reg(h_, SNR_REG_STAT_LO(n));
@@ -323,6 +396,7 @@ void StatsTest::check_counters(const std::string& when, bool frozen) {
       if (n == snr::stat_busy(SNR_CLASS_INFER, snr::UNIT_OPT)) h_.expect_eq(want, 0, name + ": monitor count");
       h_.expect_eq(got, want, name);
     }
+    if (frozen && !have_frozen_ && verbose) std::printf("  %-16s %llu\n", kCounterNames[n], static_cast<unsigned long long>(got));
     if (frozen && have_frozen_) h_.expect_eq(got, frozen_values_[n], name + " against the first frozen read");
     frozen_values_[n] = got;
   }
@@ -408,6 +482,13 @@ void StatsTest::run() {
   h_.expect_status(t2, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "looping training job");
   check_context("after the preempted job");
 
+  // EVERY UNIT AT ONCE
+  const uint64_t t5 = submit(SNR_CLASS_TRAIN, train_all_units());
+  wait_all(1000000);
+  h_.model.run_all();
+  h_.expect_status(t5, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "job with every unit busy");
+  check_context("after the job with every unit busy");
+
   // A DISCARDED STEP AND AN ABORTED ONE
   const uint64_t t3 = submit(SNR_CLASS_TRAIN, train_discard());
   wait_all(400000);
@@ -439,18 +520,18 @@ void StatsTest::run() {
 
   // LATENCIES FROM THE BUS
   for (unsigned j = 0; j < latency_.size(); ++j) {
+    if (latency_[j].name.find("no data") != std::string::npos) continue;
     const uint64_t lo = kScratch0 + kInferData + kInferSlot * j;
-    const bool has_data = latency_[j].name.find("no data") == std::string::npos;
-    latency_[j].first_data = has_data ? probe_.first_burst(latency_[j].eligible, lo, lo + kInferSlot) : 0;
-    h_.expect(!has_data || latency_[j].first_data != 0, latency_[j].name + ": no data burst seen");
-    std::printf("  %s: first data burst %lld cycles after it became eligible\n", latency_[j].name.c_str(),
-                static_cast<long long>(latency_[j].first_data - latency_[j].eligible));
+    latency_[j].first_data = probe_.first_burst(latency_[j].eligible, lo, lo + kInferSlot);
+    h_.expect(latency_[j].first_data != 0, latency_[j].name + ": no data burst seen");
+    std::printf("  %s: first data burst %llu cycles after it became eligible\n", latency_[j].name.c_str(),
+                static_cast<unsigned long long>(latency_[j].first_data - latency_[j].eligible));
   }
 
   // FREEZE, THEN EVERY COUNTER TWICE
   c.freeze(write_reg(h_, reg::STATS_FREEZE, 1).cycle, true);
   h_.expect_eq(h_.reg_read(reg::STATS_FREEZE), 1, "STATS_FREEZE read back");
-  check_counters("frozen", true);
+  check_counters("frozen", true, true);
   h_.env.step(500);
   check_counters("frozen, 500 cycles later", true);
   h_.compare_registers();
