@@ -17,7 +17,7 @@ constexpr uint64_t kDiscardData = 0x40000;
 constexpr uint64_t kAbortData = 0x50000;
 constexpr uint64_t kInferData = 0x60000;  // inference job j at kInferData + 0x1000 * j
 constexpr uint64_t kInferSlot = 0x1000;
-constexpr uint64_t kBusyData = 0x66000;
+constexpr uint64_t kBusyData = 0x68000;
 
 const char* const kCounterNames[kCounters] = {
     "CYCLES",        "MAC_ACTIVE",    "TILES",        "PREEMPTIONS",   "COMMITS",      "DISCARDS",
@@ -560,10 +560,69 @@ void StatsTest::run() {
   h_.expect_status(i3, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "inference job after the clear");
   const uint64_t lo = kScratch0 + kInferData + kInferSlot * 3;
   latency_.back().first_data = probe_.first_burst(latency_.back().eligible, lo, lo + kInferSlot);
-  h_.expect(latency_.back().first_data != 0, "no data burst of the last inference job");
+  h_.expect(latency_.back().first_data != 0, "no data burst of the inference job after the clear");
+
+  // CLEAR AND FREEZE BETWEEN A JOB'S ELIGIBLE CYCLE AND ITS FIRST DATA BURST
+  // The preload is slowed down so that the three writes land first.
+  h_.env.mem.add_delay(kInferImage, kInferImage + 64 * SNR_LINE_BYTES, 400, 0);
+  const uint64_t i4 = infer_job("inference job cleared before its first data burst", 4, false);
+  c.clear(write_reg(h_, reg::STATS_CLEAR, 1).cycle);
+  gemms_.clear();
+  c.freeze(write_reg(h_, reg::STATS_FREEZE, 1).cycle, true);
+  const uint64_t resumed = write_reg(h_, reg::STATS_FREEZE, 0).cycle;
+  c.freeze(resumed, false);
+  wait_all(400000);
+  h_.env.mem.clear_delays();
+  h_.model.run_all();
+  h_.expect_status(i4, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "inference job cleared before its first burst");
+  const uint64_t lo4 = kScratch0 + kInferData + kInferSlot * 4;
+  latency_.back().first_data = probe_.first_burst(latency_.back().eligible, lo4, lo4 + kInferSlot);
+  h_.expect(latency_.back().first_data > resumed, "clear and freeze did not land before the first data burst");
+  std::printf("  %s: first data burst %llu cycles after it became eligible\n", latency_.back().name.c_str(),
+              static_cast<unsigned long long>(latency_.back().first_data - latency_.back().eligible));
   c.freeze(write_reg(h_, reg::STATS_FREEZE, 1).cycle, true);
   have_frozen_ = false;
   check_counters("frozen after the last job", true);
+  check_context("after the last job");
+
+  // TWO QUEUED JOBS ON ONE DOORBELL
+  // The second becomes eligible in the cycle after the first job's head
+  // advance, two cycles after the B handshake of its status write, as its
+  // last op is a store and leaves no scratchpad write waiting.
+  c.clear(write_reg(h_, reg::STATS_CLEAR, 1).cycle);
+  latency_.clear();
+  c.freeze(write_reg(h_, reg::STATS_FREEZE, 0).cycle, false);
+  const Program queued = infer_copy(kInferSlot * 5, false);
+  infer_copy(kInferSlot * 6, false);
+  const uint64_t second_image = kInferImage + 0x2000;
+  h_.mem_load(kInferImage, queued.image());
+  h_.mem_load(second_image, queued.image());
+  h_.env.mem.add_delay(second_image, second_image + 64 * SNR_LINE_BYTES, 300, 0);
+  const uint16_t ops = static_cast<uint16_t>(queued.size());
+  const uint64_t i5 = h_.post(SNR_CLASS_INFER, descriptor(layout_.infer_prog, ops, kInferImage, true, {0x5000}));
+  const uint64_t i6 = h_.post(SNR_CLASS_INFER, descriptor(layout_.infer_prog, ops, second_image, true, {0x6000}));
+  h_.doorbell(SNR_CLASS_INFER);
+  latency_.push_back({"first of two queued jobs", h_.last_write_response(), 0});
+  wait_all(400000);
+  h_.env.mem.clear_delays();
+  h_.model.run_all();
+  h_.expect_status(i5, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "first queued job");
+  h_.expect_status(i6, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "second queued job");
+  uint64_t status_b = 0;
+  for (const auto& b : h_.env.mem.b_log())
+    if (b.addr <= i5 + SNR_DESC_STATUS_OFFSET && i5 + SNR_DESC_STATUS_OFFSET < b.addr + kBeatBytes * b.beats) status_b = b.response_cycle;
+  h_.expect(status_b != 0, "no status write of the first queued job");
+  latency_.push_back({"second of two queued jobs", status_b + 3, 0});
+  for (unsigned j = 0; j < 2; ++j) {
+    const uint64_t lo = kScratch0 + kInferData + kInferSlot * (5 + j);
+    latency_[j].first_data = probe_.first_burst(latency_[j].eligible, lo, lo + kInferSlot);
+    h_.expect(latency_[j].first_data != 0, latency_[j].name + ": no data burst seen");
+    std::printf("  %s: first data burst %llu cycles after it became eligible\n", latency_[j].name.c_str(),
+                static_cast<unsigned long long>(latency_[j].first_data - latency_[j].eligible));
+  }
+  c.freeze(write_reg(h_, reg::STATS_FREEZE, 1).cycle, true);
+  have_frozen_ = false;
+  check_counters("frozen after two queued jobs", true);
   check_context("at the end");
 
   // OFFSETS, THEN COUNTING AGAIN
