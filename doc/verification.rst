@@ -418,6 +418,14 @@ Test plan
        ``VERSION`` against the model or the independent count, frozen and
        live, then clear, freeze and the unlisted statistics offsets.
      - clear while frozen, inference job with no data burst
+   * - ``stats_reset``
+     - small
+     - Reset while a looping GEMM runs, the counters are frozen and an
+       abort is pending. A read of ``CYCLES`` whose valid rises with the
+       release must return exactly the cycles from cycle 0, every other
+       counter, the latency, freeze and context registers read their reset
+       values, and ``CYCLES`` counts again.
+     - reset of the statistics in mid-job, read in the first cycle
 
 Every top-level build also carries the array's enable checkers
 (``snr_array_chk``, ``snr_pe_chk``, ``snr_requant_chk``, and the ring and

@@ -641,4 +641,66 @@ SNR_TEST(stats_counters, kGroupSmall, 8000000) {
   h.finish();
 }
 
+// Reset with a GEMM running, the counters frozen and an abort pending, then a
+// read of CYCLES whose valid rises with the reset release. Cycle 0 is the
+// cycle before the ready signals first rise, which is the cycle before the
+// read's AR handshake, so the read returns the cycles from there to its read
+// cycle less two.
+SNR_TEST(stats_reset, kGroupSmall, 2000000) {
+  const Layout layout = common_setup(h);
+  StatsProbe probe(h.env);
+  Program p;
+  GemmArgs g;
+  g.mode = SNR_GEMM_ABT;
+  g.m = static_cast<uint16_t>(h.build.array);
+  g.n = static_cast<uint16_t>(h.build.array);
+  g.k = 2048;
+  g.a = ref(layout.train_data, 0, SNR_FMT_INT16);
+  g.b = ref(layout.train_data, 0, SNR_FMT_INT16);
+  g.c = ref(layout.train_data + 64, 1, SNR_FMT_INT16);
+  p.gemm(0, g);
+  p.loop(0, 0, 3);
+  p.end();
+  submit_program(h, SNR_CLASS_TRAIN, p, layout.train_prog, kTrainImage);
+  const unsigned gemm_train = snr::stat_busy(SNR_CLASS_TRAIN, snr::UNIT_GEMM);
+  const uint64_t watch = h.env.cycle();
+  h.env.wait_until([&] { return probe.count(gemm_train, watch, h.env.cycle() - 1) > 500; }, 200000, "the GEMM");
+  h.reg_write(snr::reg::STATS_FREEZE, 1);
+  h.reg_write(SNR_REG_ABORT, 1);
+  h.expect(h.reg_read(SNR_REG_STAT_LO(snr::STAT_CYCLES)) > 0, "CYCLES before the reset");
+  h.expect(h.reg_read(snr::reg::TRAIN_CTX) != snr::kNoOpIndex, "TRAIN_CTX of the running job");
+
+  // RESET AND A READ IN THE FIRST CYCLE
+  h.env.set_reset(true);
+  h.env.step(6);
+  h.model.reset();
+  h.env.axil.set_max_delay(0);
+  AxilAccess request;
+  request.addr = SNR_REG_STAT_LO(snr::STAT_CYCLES);
+  h.env.axil.push(request);
+  h.env.set_reset(false);
+  AxilAccess done;
+  h.env.wait_until([&] { return h.env.axil.pop_done(done); }, 200, "the first read after reset");
+  h.env.axil.set_max_delay(3);
+  h.expect_eq(done.issue_cycle, h.env.reset_release_cycle(), "valid of the first read rose with the reset release");
+  h.expect_eq(done.data, done.response_cycle - 1 - done.accept_cycle, "CYCLES read in the first cycle after reset");
+
+  // EVERYTHING ELSE IS BACK AT ITS RESET VALUE
+  for (unsigned n = 0; n < snr::STAT_COUNT; ++n) {
+    if (n == snr::STAT_CYCLES) continue;
+    h.expect_eq(h.reg_read(SNR_REG_STAT_LO(n)), 0, "low word after reset of counter " + std::to_string(n));
+    h.expect_eq(h.reg_read(SNR_REG_STAT_HI(n)), 0, "high word after reset of counter " + std::to_string(n));
+  }
+  for (uint32_t offset : {snr::reg::INFER_LATENCY_MAX, snr::reg::STATS_FREEZE, snr::reg::TRAIN_LOOP, snr::reg::INFER_LOOP})
+    h.expect_eq(h.reg_read(offset), 0, "reset value of " + hex32(offset));
+  for (uint32_t offset : {snr::reg::TRAIN_CTX, snr::reg::INFER_CTX})
+    h.expect_eq(h.reg_read(offset), snr::kNoOpIndex, "reset value of " + hex32(offset));
+  h.expect_eq(h.reg_read(snr::reg::VERSION), snr::kVersionValue, "VERSION after reset");
+  const AxilAccess first = h.env.access(false, SNR_REG_STAT_LO(snr::STAT_CYCLES));
+  h.env.step(h.rng() % 100);
+  const AxilAccess second = h.env.access(false, SNR_REG_STAT_LO(snr::STAT_CYCLES));
+  h.expect_eq(second.data - first.data, second.response_cycle - first.response_cycle, "CYCLES counts after reset");
+  h.finish();
+}
+
 }  // namespace tb
