@@ -177,8 +177,9 @@ Program StatsTest::infer_copy(uint64_t slot_offset, bool slow) {
   return p;
 }
 
-// A GEMM of K = 2048 over lines an earlier job wrote, then a load outside
-// the window: a long job that ends in error with no data burst.
+// A GEMM of K = 2048 over lines an earlier job wrote, then a LOOP into a
+// load outside the window: a long job that ends in error with no data
+// burst and loop counter 1 busy.
 Program StatsTest::infer_no_burst() {
   const unsigned a = h_.build.array;
   Program p;
@@ -194,6 +195,7 @@ Program StatsTest::infer_no_burst() {
   g.b = ref(layout_.infer_data, 0, SNR_FMT_INT16);
   g.c = ref(layout_.infer_data + 64, 1, SNR_FMT_INT16);
   p.gemm(0, g);
+  p.loop(1, 2, 3);
   p.load(SNR_WAIT_GEMM, kEntryIn, kInferData, 64, 64, 1, layout_.train_data, 1);
   p.end();
   gemms_.push_back({g.m, g.n, g.k});
@@ -472,13 +474,19 @@ void StatsTest::run() {
   h_.expect_eq(h_.reg_read(reg::TRAIN_LOOP), 1, "TRAIN_LOOP while preempted");
   h_.expect_eq(h_.reg_read(reg::INFER_CTX), 1, "INFER_CTX while the first load of the job runs");
   h_.expect_eq(h_.reg_read(reg::INFER_LOOP), 0, "INFER_LOOP while the first load of the job runs");
-  wait_all(3000000);
+  h_.wait_head(SNR_CLASS_INFER, h_.tail(SNR_CLASS_INFER), 200000);
   h_.env.mem.clear_delays();
+  h_.expect((h_.reg_read(SNR_REG_STATE) & SNR_STATE_TRAIN_ACTIVE) != 0, "training still active after the first preemption");
+  const uint64_t i1b = infer_job("second inference job preempting the GEMM", 2, false);
+  wait_all(3000000);
   h_.model.start_job(snr::CLS_TRAIN);
+  h_.model.start_job(snr::CLS_INFER);
+  h_.model.run_job(snr::CLS_INFER);
   h_.model.start_job(snr::CLS_INFER);
   h_.model.run_job(snr::CLS_INFER);
   h_.model.run_job(snr::CLS_TRAIN);
   h_.expect_status(i1, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "preempting inference job");
+  h_.expect_status(i1b, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "second preempting inference job");
   h_.expect_status(t2, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "looping training job");
   check_context("after the preempted job");
 
@@ -515,12 +523,26 @@ void StatsTest::run() {
   latency_.push_back({"inference job with no data burst", h_.last_write_response(), 0});
   wait_all(400000);
   h_.model.run_all();
-  h_.expect_status(i2, SNR_OUTCOME_ERROR, SNR_ERR_WINDOW, 1, "inference job failing after its GEMM");
+  h_.expect_status(i2, SNR_OUTCOME_ERROR, SNR_ERR_WINDOW, 2, "inference job failing after its GEMM");
   check_context("after the failed inference job");
+  h_.expect_eq(h_.reg_read(reg::INFER_CTX), 2u | 1u << 17, "INFER_CTX after an error in a loop body");
+
+  // A DESCRIPTOR FETCH ERROR
+  const uint64_t bad = h_.post(SNR_CLASS_INFER, descriptor(layout_.infer_prog, 0, 0, true));
+  h_.env.mem.add_error(bad, bad + SNR_DESC_BYTES, true, false);
+  h_.model.inject_error(bad, SNR_DESC_BYTES, snr::Dir::kRead);
+  h_.doorbell(SNR_CLASS_INFER);
+  latency_.push_back({"inference job with a failed descriptor fetch", h_.last_write_response(), 0});
+  wait_all(400000);
+  h_.env.mem.clear_errors();
+  h_.model.run_all();
+  h_.model.clear_injected_errors();
+  h_.expect_status(bad, SNR_OUTCOME_ERROR, SNR_ERR_DESC, SNR_STATUS_OP_NONE, "inference job with a failed fetch");
+  check_context("after a failed descriptor fetch");
 
   // LATENCIES FROM THE BUS
   for (unsigned j = 0; j < latency_.size(); ++j) {
-    if (latency_[j].name.find("no data") != std::string::npos) continue;
+    if (latency_[j].name.find("no data") != std::string::npos || latency_[j].name.find("failed") != std::string::npos) continue;
     const uint64_t lo = kScratch0 + kInferData + kInferSlot * j;
     latency_[j].first_data = probe_.first_burst(latency_[j].eligible, lo, lo + kInferSlot);
     h_.expect(latency_[j].first_data != 0, latency_[j].name + ": no data burst seen");
