@@ -13,6 +13,7 @@ namespace reg = snr::reg;
 
 constexpr unsigned kCounters = snr::STAT_COUNT;
 constexpr uint64_t kTrainData = 0x10000;  // offsets in the input and output entries
+constexpr uint64_t kSlowData = 0x38000;
 constexpr uint64_t kDiscardData = 0x40000;
 constexpr uint64_t kAbortData = 0x50000;
 constexpr uint64_t kInferData = 0x60000;  // inference job j at kInferData + 0x1000 * j
@@ -202,8 +203,8 @@ Program StatsTest::infer_no_burst() {
   return p;
 }
 
-// Loads A and B, runs A B^T three times through LOOP counter 0 and stores
-// the result.
+// Loads A and B, runs A B^T three times through LOOP counter 0 with a
+// slow load beside each pass, and stores the result.
 Program StatsTest::train_loop_gemm() {
   const unsigned a = h_.build.array;
   const uint16_t m = static_cast<uint16_t>(a), n = static_cast<uint16_t>(4 * a), k = 512;
@@ -213,6 +214,9 @@ Program StatsTest::train_loop_gemm() {
   h_.mem_load(kScratch0 + kTrainData, random_elems(h_.rng, (a_bytes + b_bytes) / 2, SNR_FMT_INT16, -100, 100));
 
   const uint32_t la = layout_.train_data + 256, lb = la + m * k_lines, lc = lb + n * k_lines;
+  const uint32_t lx = lc + m * out_lines;
+  h_.mem_load(kScratch0 + kSlowData, random_bytes(h_.rng, 8 * 1024));
+  h_.env.mem.add_delay(kScratch0 + kSlowData, kScratch0 + kSlowData + 8 * 1024, 600, 0);
   Program p;
   p.load(0, kEntryIn, kTrainData, k * 2, k * 2, m, la, k_lines);
   p.load(0, kEntryIn, kTrainData + a_bytes, k * 2, k * 2, n, lb, k_lines);
@@ -228,6 +232,7 @@ Program StatsTest::train_loop_gemm() {
   g.b = ref(lb, k_lines, SNR_FMT_INT16);
   g.c = ref(lc, out_lines, SNR_FMT_INT16);
   p.gemm(SNR_WAIT_DMA, g);
+  p.load(0, kEntryIn, kSlowData, 1024, 1024, 8, lx, 16);
   p.loop(0, 2, 3);
   p.store(SNR_WAIT_GEMM, kEntryOut, kTrainData, n * 2, n * 2, m, lc, out_lines);
   p.end();
@@ -460,8 +465,9 @@ void StatsTest::run() {
   const uint64_t t2 = submit(SNR_CLASS_TRAIN, looping);
   const unsigned gemm_train = snr::stat_busy(SNR_CLASS_TRAIN, snr::UNIT_GEMM);
   const uint64_t watch = h_.env.cycle();
-  h_.env.wait_until([&] { return probe_.count(gemm_train, watch, h_.env.cycle() - 1) > 64; }, 2000000,
-                    "the first pass of the training GEMM");
+  const uint64_t slow = kScratch0 + kSlowData;
+  h_.env.wait_until([&] { return probe_.count(gemm_train, watch, h_.env.cycle() - 1) > 64 && probe_.first_burst(watch, slow, slow + 8 * 1024); },
+                    2000000, "the first pass of the training GEMM and the slow load beside it");
   const uint64_t i1 = infer_job("inference job preempting a GEMM", 1, true);
   const uint64_t slot1 = kScratch0 + kInferData + kInferSlot;
   h_.env.wait_until([&] { return probe_.first_burst(latency_.back().eligible, slot1, slot1 + kInferSlot) != 0; },
@@ -469,7 +475,8 @@ void StatsTest::run() {
   h_.env.step(100);
   const uint32_t state = h_.reg_read(SNR_REG_STATE);
   h_.expect((state & SNR_STATE_TRAIN_PREEMPTED) != 0, "training preempted while the slow load runs");
-  // The GEMM and the LOOP behind it issued, so op 2 is next with counter 0 at 1.
+  // The GEMM, the slow load and the LOOP behind them issued, so op 2 is
+  // next with counter 0 at 1.
   h_.expect_eq(h_.reg_read(reg::TRAIN_CTX), 2u | 1u << 16, "TRAIN_CTX while preempted");
   h_.expect_eq(h_.reg_read(reg::TRAIN_LOOP), 1, "TRAIN_LOOP while preempted");
   h_.expect_eq(h_.reg_read(reg::INFER_CTX), 1, "INFER_CTX while the first load of the job runs");
