@@ -411,13 +411,18 @@ Test plan
      - bank conflicts of the port pairs that whole programs seldom reach
    * - ``stats_counters``
      - small
-     - Jobs of both classes with GEMM, vector, optimizer, loads and stores,
-       a preemption of a looping GEMM, a commit, a discard, an abort and a
-       failed inference job, under random latency and backpressure. Every
-       counter, ``INFER_LATENCY_MAX``, the context registers and
-       ``VERSION`` against the model or the independent count, frozen and
-       live, then clear, freeze and the unlisted statistics offsets.
-     - clear while frozen, inference job with no data burst
+     - Jobs of both classes with GEMM, vector, optimizer, loads and stores
+       under random latency and backpressure: two preemptions of a looping
+       GEMM with a slow load beside it, every unit busy at once, a commit,
+       a discard, an abort with a store response held, an inference error
+       inside a loop body and a failed descriptor fetch. Every counter,
+       ``INFER_LATENCY_MAX``, the context registers and ``VERSION`` against
+       the model or the independent count, frozen twice and live. Then a
+       clear while frozen, a clear and a freeze between an inference job's
+       eligible cycle and its first data burst, two inference jobs queued
+       on one doorbell, and the unlisted statistics offsets.
+     - clear while frozen, inference job with no data burst, queued
+       inference job, context registers while training is preempted
    * - ``stats_reset``
      - small
      - Reset while a looping GEMM runs, the counters are frozen and an
