@@ -29,16 +29,17 @@ module              contents
 ==================  ===========================================================
 ``snr_cp``          wiring, class interlocks, ``STATE``, error and interrupt merge
 ``snr_cp_regs``     AXI4-Lite subordinate, register file, read mux, statistics
-                    HI latches, shadow and active configuration, table
-                    programming
+                    HI latches, ``STATS_FREEZE``, shadow and active
+                    configuration, table programming
 ``snr_cp_ring``     base, size, head and tail of one ring, slot address
 ``snr_cp_job``      job state machine of one class, status word, outcome
 ``snr_cp_ctl``      DMA control port, one request at a time, inference first
 ``snr_cp_ctx``      program context of one class: fetch ahead, op FIFO, decode,
-                    LOOP, argument registers
+                    LOOP, argument registers, op index of ``*_CTX``
 ``snr_cp_fetch``    the CP scratchpad read port shared by both contexts
 ``snr_cp_seq``      unit slots, wait masks, per-class scoreboards, stop, resume
-``snr_cp_stats``    statistics counters
+``snr_cp_stats``    statistics counters, open AXI burst counts, inference
+                    latency
 ``snr_cp_pkg``      internal types and the register map
 ==================  ===========================================================
 
@@ -280,23 +281,73 @@ processor's own.
 * Each statistics counter has its own HI latch. A LO read returns the low
   word and captures the high word, and every HI read returns the captured
   word (0 after reset or a clear). ``LOSS`` and ``NORM`` read live.
+* ``STATS_FREEZE`` is written only when byte 0 is enabled. ``VERSION`` is a
+  constant from ``snr_cp_pkg``.
 * ``STEP_FLAGS`` bit 0 is the CP step-invalid flag OR ``opt_cp_norm_sat``.
 
 Statistics
 ~~~~~~~~~~
 
+``snr_cp_stats`` registers every event in the cycle in which it happens and
+counts it one cycle later, so each 64-bit counter is an incrementer (by 1,
+or by 16 for the byte counters) between two flops. ``STATS_FREEZE`` and a
+clear act on that second cycle, which is why an event of the write cycle
+is already held by a freeze and kept by a clear, as the specification
+states. A clear wins over an increment in the same cycle.
+
 ====================  =====================================================
-counter               counts
+counter               event
 ====================  =====================================================
-preemptions           inference starts while a training job is active
-commits               ``cp_tt_commit`` pulses
-discards              training jobs ending ``discarded``, ``aborted`` or
-                      ``error``
-DMA bytes             16 per ``dma_cp_beat``
+``PREEMPTIONS``       inference START while a training job is active
+``COMMITS``           ``cp_tt_commit``
+``DISCARDS``          training FINAL with outcome discarded, aborted or
+                      error
+``JOBS_*``            head advance of the class
+``BYTES_*``           ``dma_cp_ld_beat``, ``dma_cp_st_beat``
+``AXI_*_WAIT``        open burst count not 0 and ``RVALID`` (``BVALID``) low
+``SPAD_WAIT_*``       valid and not ready on a port of the group, at the
+                      unit side of its slice (``port_spad_req_valid``,
+                      ``spad_port_req_ready``)
+``BUSY_c_u``          ``seq_unit_busy[c][u]``, the slot in RUN for class c
 others                one per cycle of their input
 ====================  =====================================================
 
-A clear in the same cycle as an increment wins.
+The open burst counts are kept here from the AXI4 handshakes at the
+block's ports: a read burst counts from its AR handshake to its last R
+handshake, a write burst from its last W handshake to its B handshake.
+Counters that can never move (the inference optimizer, and unit 4 while
+``NUM_UNITS`` is 4) are constants, and the module needs no change when the
+DMA becomes two units.
+
+The DMA gives ``dma_cp_ld_beat`` for every R handshake of a data burst,
+``dma_cp_st_beat`` for every W handshake of a data burst, and
+``dma_cp_data_burst[c]`` for the AR or AW handshake of a data burst of class
+c. For the last it keeps the kind and class of the burst held in its AR and
+AW registers.
+
+Inference latency
+~~~~~~~~~~~~~~~~~
+
+A measurement starts when the inference job is IDLE and its ring is not
+empty, and the clock then counts every cycle. The registered
+``dma_cp_data_burst[CLS_INFER]`` ends it, and the clock at that point is the
+latency ``D - E`` of the specification. It is compared with the maximum in
+the same cycle, under the same freeze and clear rule as the counters. The
+head advance, or an idle class with an empty ring, drops a measurement
+that saw no data burst, so a job without one changes nothing. The clock
+saturates at 2^32 - 1.
+
+Program position
+~~~~~~~~~~~~~~~~
+
+Each ``snr_cp_ctx`` keeps the op index of ``*_CTX``. It is set to 0 when the
+descriptor arrives and reads 0xFFFF until the job first enters RUN. It
+moves only when an op leaves the head of the op FIFO: to the op after it
+for a unit op or a LOOP that falls through, to the target for a LOOP that
+jumps, and to the op itself for END, COMMIT and an error entry. The first
+error that the job records (``job_err_valid``, not a failed status write)
+sets it to the op index of the error. Prefetched lines never move it. The
+loop counters and busy bits are the LOOP registers of the context.
 
 Interfaces to other units
 -------------------------
@@ -370,6 +421,10 @@ Checker
   the training writes drained, no inference job busy during a commit, pin only
   at inference START, table command only with no job busy, head advance only
   after the status write
+* statistics: a unit busy for one class at a time and exactly while its slot
+  runs, an idle loop counter at 0, at most 16 open bursts a direction, every
+  last R beat and B response closing an open burst, and a latency
+  measurement never both running and done
 
 Unit testbench
 ~~~~~~~~~~~~~~
@@ -384,11 +439,18 @@ specification, gives the ops and DMA offsets in program order, and every op
 presentation is checked against the wait-mask rule. ``make run
 BUILD_DIR=<dir>`` builds it with Verilator and runs every test.
 
+The behavioural DMA has no bus. Each of its work units counts as one load
+beat, and its op handshake stands for the first data burst of the op, so
+``INFER_LATENCY_MAX`` can be checked against the cycles the testbench
+measures. The AXI4 wait counters and the scratchpad waits of every port but
+the command processor's read the constant 0 there.
+
 ===================  ========================================================
 test                 covers
 ===================  ========================================================
 registers            map, SLVERR, partial strobes, widths, ring and table
-                     programming, statistics latch and clear
+                     programming, statistics latch, clear and freeze,
+                     reset values of ``VERSION`` and ``*_CTX``
 train_commit         commit, GRAD saturation discard, OPT and norm
                      saturation, loss flag, END discard, interrupts, counters
 infer_loop           nested LOOPs, argument steps and DMA offsets, pin
@@ -397,7 +459,8 @@ preempt              three preemptions of a running step, resume from the
 scoreboard           inference GEMM waiting on DMA while a training DMA is
                      stopped
 latency              first inference DMA with a 4,096-cycle tile in flight,
-                     during a shadow write-back and during a commit drain
+                     during a shadow write-back and during a commit drain,
+                     and ``INFER_LATENCY_MAX`` against the measured cycles
 abort_flip           abort written from 14 cycles before to 3 after the flip,
                      during a long drain, against a write error in the drain,
                      and before and after an op error

@@ -64,7 +64,9 @@ port                            dir    use
 ``dma_spad_r_*``                out    scratchpad read port (``DMA_R``), stores only
 ``dma_spad_w_*``                out    scratchpad write port (``DMA_W``), loads and preloads
 ``dma_cp_busy``                 out    an op is in the unit, from accept to answer
-``dma_cp_beat``                 out    one pulse per data beat of an op, one cycle late
+``dma_cp_ld_beat``              out    R handshake of a data beat of a load
+``dma_cp_st_beat``              out    W handshake of a data beat of a store
+``dma_cp_data_burst[c]``        out    AR or AW handshake of a data burst of class ``c``
 ==============================  =====  ==================================================
 
 No ready is high while ``rst_n`` is low, and the op, control and
@@ -298,9 +300,12 @@ any line of class ``c`` waits in the read engine's scratchpad write queue.
 Lines of the other class do not count.
 The sticky flags are set by any error response of their class's bursts,
 whichever op or request issued them, and a clear in the same cycle as a
-new error leaves the flag set. ``dma_cp_beat`` pulses once for every R or W
-data beat of an op, one cycle after its handshake. Beats of control
-requests do not count.
+new error leaves the flag set. The statistics outputs pulse in the cycle of
+the handshake itself: ``dma_cp_ld_beat`` for every R beat and
+``dma_cp_st_beat`` for every W beat of an op's bursts, and
+``dma_cp_data_burst[c]`` for the AR or AW handshake of an op's burst of
+class ``c``. Two flops beside the AR and AW registers keep the kind and
+class of the burst each holds. Bursts of control requests do not count.
 
 AXI behaviour
 -------------
@@ -362,8 +367,8 @@ or the B response exactly 50 or 200 cycles after the address or the last W
 beat. Each op moves 128 KiB in the large build and 64 KiB in the small one,
 except in the short-op case of 16 ops of 4 KiB.
 The 2-D moves leave a gap of one row between memory rows. A figure is the
-payload over the cycles in which the DMA holds an op (the DMA busy
-counter), so the few cycles that the command processor takes between two
+payload over the cycles in which the DMA holds an op (at the time the
+DMA's own busy signal, now the ``BUSY`` counters of unit 0), so the few cycles that the command processor takes between two
 ops are not counted. The bound is what 16 bursts of the case's size carry
 over the latency, at most 16 bytes a cycle.
 

@@ -858,7 +858,10 @@ Measured results
 
 One ``make -C dv/tb perf`` run of the large build at seed 1 gave the
 figures below. Cycles of the op are the GEMM busy cycles from the
-statistics.
+statistics. That run counted the GEMM's own busy signal. The perf tests now
+read the ``BUSY`` counters of the command processor, which also count the
+cycles until the answer leaves the write fence, and ``make perf`` has not
+been run with them.
 
 =================================  ==============  ==============  ===========
 GEMM 512 x 512 x 512               cycles of op    MAC-active      utilization

@@ -21,6 +21,7 @@
 /* REGISTER OFFSETS */
 #define SNR_REG_ID         0x000u
 #define SNR_REG_BUILD      0x004u
+#define SNR_REG_VERSION    0x008u
 #define SNR_REG_IRQ_STATUS 0x010u
 #define SNR_REG_IRQ_ENABLE 0x014u
 #define SNR_REG_ABORT      0x018u
@@ -82,23 +83,52 @@
 #define SNR_REG_STEP_FLAGS   0x110u
 #define SNR_REG_TABLE_STATUS 0x114u
 
-/* statistics, 64-bit, low word first; reading LO latches HI */
-#define SNR_REG_STAT_LO(n)   (0x200u + 8u * (n))
-#define SNR_REG_STAT_HI(n)   (0x204u + 8u * (n))
-#define SNR_REG_STATS_CLEAR  0x2FCu
+/* program context of class c: op index and loop busy bits, loop counters */
+#define SNR_REG_CTX(c)      (0x120u + 8u * (c))
+#define SNR_REG_LOOP(c)     (0x124u + 8u * (c))
+#define SNR_REG_TRAIN_CTX   0x120u
+#define SNR_REG_TRAIN_LOOP  0x124u
+#define SNR_REG_INFER_CTX   0x128u
+#define SNR_REG_INFER_LOOP  0x12Cu
 
-#define SNR_STAT_CYCLES      0u
-#define SNR_STAT_DMA_BUSY    1u
-#define SNR_STAT_GEMM_BUSY   2u
-#define SNR_STAT_VEC_BUSY    3u
-#define SNR_STAT_OPT_BUSY    4u
-#define SNR_STAT_MAC_ACTIVE  5u
-#define SNR_STAT_TILES       6u
-#define SNR_STAT_PREEMPTIONS 7u
-#define SNR_STAT_COMMITS     8u
-#define SNR_STAT_DISCARDS    9u
-#define SNR_STAT_DMA_BYTES   10u
-#define SNR_NUM_STATS        11u
+/* statistics, 64-bit, low word first; reading LO latches HI */
+#define SNR_REG_STAT_LO(n)          (0x200u + 8u * (n))
+#define SNR_REG_STAT_HI(n)          (0x204u + 8u * (n))
+#define SNR_REG_INFER_LATENCY_MAX   0x2E0u
+#define SNR_REG_STATS_FREEZE        0x2F8u
+#define SNR_REG_STATS_CLEAR         0x2FCu
+
+#define SNR_STAT_CYCLES         0u
+#define SNR_STAT_MAC_ACTIVE     1u
+#define SNR_STAT_TILES          2u
+#define SNR_STAT_PREEMPTIONS    3u
+#define SNR_STAT_COMMITS        4u
+#define SNR_STAT_DISCARDS       5u
+#define SNR_STAT_JOBS_TRAIN     6u
+#define SNR_STAT_JOBS_INFER     7u
+#define SNR_STAT_BYTES_LOADED   8u
+#define SNR_STAT_BYTES_STORED   9u
+#define SNR_STAT_AXI_RD_WAIT    10u
+#define SNR_STAT_AXI_WR_WAIT    11u
+#define SNR_STAT_SPAD_WAIT(g)   (12u + (g))
+#define SNR_STAT_BUSY(c, u)     (17u + 5u * (c) + (u))
+#define SNR_NUM_STATS           27u
+
+/* scratchpad wait groups */
+#define SNR_SPAD_GROUP_GEMM 0u
+#define SNR_SPAD_GROUP_VEC  1u
+#define SNR_SPAD_GROUP_OPT  2u
+#define SNR_SPAD_GROUP_DMA  3u
+#define SNR_SPAD_GROUP_CP   4u
+#define SNR_NUM_SPAD_GROUPS 5u
+
+/* unit numbers of the busy counters, as the wait-mask bits */
+#define SNR_UNIT_LOAD       0u
+#define SNR_UNIT_GEMM       1u
+#define SNR_UNIT_VEC        2u
+#define SNR_UNIT_OPT        3u
+#define SNR_UNIT_STORE      4u
+#define SNR_NUM_STAT_UNITS  5u
 
 /* REGISTER FIELDS */
 #define SNR_ID_VALUE 0x534E5231u
@@ -109,6 +139,21 @@
 #define SNR_BUILD_VEC_LANES_MASK   0x0000FF00u
 #define SNR_BUILD_LOG2_LINES_SHIFT 16u
 #define SNR_BUILD_LOG2_LINES_MASK  0x00FF0000u
+
+#define SNR_VERSION_MINOR_SHIFT 0u
+#define SNR_VERSION_MINOR_MASK  0x000000FFu
+#define SNR_VERSION_MAJOR_SHIFT 8u
+#define SNR_VERSION_MAJOR_MASK  0x0000FF00u
+#define SNR_VERSION_VALUE       0x00000100u
+
+#define SNR_CTX_OP_SHIFT     0u
+#define SNR_CTX_OP_MASK      0x0000FFFFu
+#define SNR_CTX_OP_NONE      0xFFFFu
+#define SNR_CTX_LOOP_BUSY(l) (1u << (16u + (l)))
+#define SNR_LOOP_SHIFT(l)    (16u * (l))
+#define SNR_LOOP_MASK(l)     (0xFFFFu << (16u * (l)))
+
+#define SNR_STATS_FREEZE_HOLD 1u
 
 #define SNR_IRQ_INFER_DONE        (1u << 0)
 #define SNR_IRQ_TRAIN_COMMITTED   (1u << 1)

@@ -23,6 +23,7 @@ constexpr uint32_t kNoOpIndex = 0xFFFF;
 constexpr uint64_t kAxiAddrMask = (uint64_t(1) << 40) - 1;
 constexpr uint32_t kTableMagic = 0x54424C53;
 constexpr uint32_t kIdValue = 0x534E5231;
+constexpr uint32_t kVersionValue = 0x00000100;  // major 1, minor 0
 
 struct Build {
   uint32_t array;
@@ -114,6 +115,7 @@ enum TtStatus : uint8_t { TT_OK = 0, TT_OVERLAP = 1, TT_BUSY = 2, TT_BAD = 3 };
 namespace reg {
 constexpr uint32_t ID = 0x000;
 constexpr uint32_t BUILD = 0x004;
+constexpr uint32_t VERSION = 0x008;
 constexpr uint32_t IRQ_STATUS = 0x010;
 constexpr uint32_t IRQ_ENABLE = 0x014;
 constexpr uint32_t ABORT = 0x018;
@@ -156,23 +158,30 @@ constexpr uint32_t NORM_LO = 0x108;
 constexpr uint32_t NORM_HI = 0x10C;
 constexpr uint32_t STEP_FLAGS = 0x110;
 constexpr uint32_t TABLE_STATUS = 0x114;
+constexpr uint32_t TRAIN_CTX = 0x120;  // class c at + 8 * c
+constexpr uint32_t TRAIN_LOOP = 0x124;
 constexpr uint32_t STATS = 0x200;  // counter i at STATS + 8 * i
+constexpr uint32_t INFER_LATENCY_MAX = 0x2E0;
+constexpr uint32_t STATS_FREEZE = 0x2F8;
 constexpr uint32_t STATS_CLEAR = 0x2FC;
 }  // namespace reg
 
 enum Stat : uint32_t {
   STAT_CYCLES = 0,
-  STAT_DMA_BUSY,
-  STAT_GEMM_BUSY,
-  STAT_VEC_BUSY,
-  STAT_OPT_BUSY,
   STAT_MAC_ACTIVE,
   STAT_TILES,
   STAT_PREEMPTIONS,
   STAT_COMMITS,
   STAT_DISCARDS,
-  STAT_DMA_BYTES,
-  STAT_COUNT
+  STAT_JOBS_TRAIN,
+  STAT_JOBS_INFER,
+  STAT_BYTES_LOADED,
+  STAT_BYTES_STORED,
+  STAT_AXI_RD_WAIT,
+  STAT_AXI_WR_WAIT,
+  STAT_SPAD_WAIT,  // five groups from here
+  STAT_BUSY = STAT_SPAD_WAIT + 5,  // class c, unit u at STAT_BUSY + 5 * c + u
+  STAT_COUNT = STAT_BUSY + 10
 };
 
 // True for counters that depend on timing and are never compared with the model.
@@ -453,6 +462,7 @@ struct Job {
   std::array<uint32_t, kNumArgs> args{};
   std::array<bool, 2> loop_busy{};
   std::array<uint32_t, 2> loop_value{};
+  uint32_t op_index = kNoOpIndex;  // next op to run, or the op that ended the job
   uint32_t win_base = 0;
   uint32_t win_limit = 0;
 };
@@ -591,6 +601,7 @@ class Model {
   uint32_t tt_size_ = 0;
   uint8_t tt_status_ = TT_OK;
   std::array<uint32_t, STAT_COUNT> stat_hi_latch_{};
+  bool stats_freeze_ = false;
 };
 
 }  // namespace snr

@@ -400,7 +400,8 @@ bool stat_is_timing(uint32_t index) {
     case STAT_TILES:
     case STAT_COMMITS:
     case STAT_DISCARDS:
-    case STAT_DMA_BYTES:
+    case STAT_BYTES_LOADED:
+    case STAT_BYTES_STORED:
       return false;
     default:
       return true;

@@ -147,7 +147,7 @@ OpResult Model::exec_dma(const uint8_t* line, Class cls, uint32_t wb, uint32_t w
       }
       std::memcpy(&spad[spad_byte], buffer.data(), buffer.size());
     }
-    stats[STAT_DMA_BYTES] += (uint64_t(op.row_bytes) + 15) / 16 * 16;  // whole bus beats
+    stats[store ? STAT_BYTES_STORED : STAT_BYTES_LOADED] += (uint64_t(op.row_bytes) + 15) / 16 * 16;  // whole bus beats
   }
   r.next = last;
   return r;

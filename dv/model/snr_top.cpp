@@ -153,6 +153,7 @@ void Model::reset() {
   active = Config{};
   stats.fill(0);
   stat_hi_latch_.fill(0);
+  stats_freeze_ = false;
   tt.fill(TtEntry{});
   pin = 0;
   ring.fill(Ring{});
@@ -324,6 +325,27 @@ RegResp Model::reg_read(uint32_t offset) {
     case reg::STATS_CLEAR:
       r.data = 0;
       break;
+    case reg::VERSION:
+      r.data = kVersionValue;
+      break;
+    case reg::TRAIN_CTX:
+    case reg::TRAIN_CTX + 8: {
+      const Job& j = job[off == reg::TRAIN_CTX ? CLS_TRAIN : CLS_INFER];
+      r.data = (j.op_index & 0xFFFF) | (j.loop_busy[0] ? 1u << 16 : 0) | (j.loop_busy[1] ? 1u << 17 : 0);
+      break;
+    }
+    case reg::TRAIN_LOOP:
+    case reg::TRAIN_LOOP + 8: {
+      const Job& j = job[off == reg::TRAIN_LOOP ? CLS_TRAIN : CLS_INFER];
+      r.data = (j.loop_value[0] & 0xFFFF) | (j.loop_value[1] << 16);
+      break;
+    }
+    case reg::INFER_LATENCY_MAX:
+      r.data = 0;  // a timing figure, not modelled
+      break;
+    case reg::STATS_FREEZE:
+      r.data = stats_freeze_ ? 1u : 0;
+      break;
     case reg::STATE:
       r.data = (job[CLS_TRAIN].active ? 1u : 0) |
                (job[CLS_TRAIN].active && job[CLS_INFER].active ? 2u : 0) |
@@ -465,6 +487,15 @@ RegResp Model::reg_write(uint32_t offset, uint32_t data, uint8_t strb) {
     case reg::NORM_HI:
     case reg::STEP_FLAGS:
     case reg::TABLE_STATUS:
+    case reg::VERSION:
+    case reg::TRAIN_CTX:
+    case reg::TRAIN_LOOP:
+    case reg::TRAIN_CTX + 8:
+    case reg::TRAIN_LOOP + 8:
+    case reg::INFER_LATENCY_MAX:
+      break;
+    case reg::STATS_FREEZE:
+      if (mask & 1) stats_freeze_ = data & 1;
       break;
     case reg::IRQ_STATUS:
       irq_status_ &= ~(data & mask & 0xF);
@@ -676,6 +707,8 @@ bool Model::run_job(Class cls, JobRecord* record) {
   uint32_t pc = 0;
   uint64_t executed = 0;
   for (;;) {
+    // The context register names the next op, and keeps the one that ends the job.
+    j.op_index = pc;
     if (cls == CLS_TRAIN && abort_pending_ && executed >= abort_after_ops_) {
       finish_job(cls, OUT_ABORTED, ERR_NONE, kNoOpIndex, uint32_t(executed), record);
       return true;

@@ -104,6 +104,10 @@ uint64_t Harness::reg_read64(uint32_t lo_offset) {
 
 uint64_t Harness::stat(unsigned index) { return reg_read64(SNR_REG_STAT_LO(index)); }
 
+uint64_t Harness::unit_busy(unsigned unit) {
+  return stat(SNR_STAT_BUSY(SNR_CLASS_TRAIN, unit)) + stat(SNR_STAT_BUSY(SNR_CLASS_INFER, unit));
+}
+
 void Harness::mem_load(uint64_t addr, const void* data, size_t len) {
   env.mem.write(addr, data, len);
   model.mem.write(addr, data, len);

@@ -52,6 +52,9 @@ class Harness {
   uint64_t last_write_cycle() const { return last_write_cycle_; }  // address handshake of the last reg_write
   uint64_t reg_read64(uint32_t lo_offset);
   uint64_t stat(unsigned index);
+  uint64_t unit_busy(unsigned unit);  // busy cycles of both classes
+  uint64_t dma_busy() { return unit_busy(SNR_UNIT_LOAD) + unit_busy(SNR_UNIT_STORE); }
+  uint64_t dma_bytes() { return stat(SNR_STAT_BYTES_LOADED) + stat(SNR_STAT_BYTES_STORED); }
   void mem_load(uint64_t addr, const void* data, size_t len);
   void mem_load(uint64_t addr, const std::vector<uint8_t>& bytes) { mem_load(addr, bytes.data(), bytes.size()); }
   unsigned tt_program(unsigned index, unsigned kind, uint64_t base0, uint64_t base1, uint32_t size);

@@ -27,7 +27,7 @@ SNR_TEST(abort_before_commit, kGroupSmall, 6000000) {
   const uint64_t slot = submit_program(h, SNR_CLASS_TRAIN, plan.program, layout.train_prog, kTrainImage);
 
   // The long GEMM is running; nothing after it has issued.
-  h.env.wait_until([&] { return h.stat(SNR_STAT_GEMM_BUSY) > 1500; }, 3000000, "the long GEMM");
+  h.env.wait_until([&] { return h.unit_busy(SNR_UNIT_GEMM) > 1500; }, 3000000, "the long GEMM");
   h.model.start_job(snr::CLS_TRAIN);
   h.model.request_abort(snr::AbortTiming::kBeforeFlip, plan.long_gemm_op);
   h.reg_write(SNR_REG_ABORT, SNR_ABORT_REQUEST);
@@ -149,7 +149,7 @@ SNR_TEST(abort_preempted, kGroupSmall, 8000000) {
   infer.end();
 
   const uint64_t step = submit_program(h, SNR_CLASS_TRAIN, plan.program, layout.train_prog, kTrainImage);
-  h.env.wait_until([&] { return h.stat(SNR_STAT_GEMM_BUSY) > 1500; }, 3000000, "the long GEMM");
+  h.env.wait_until([&] { return h.unit_busy(SNR_UNIT_GEMM) > 1500; }, 3000000, "the long GEMM");
   const uint64_t job = submit_program(h, SNR_CLASS_INFER, infer, layout.infer_prog, kInferImage);
   h.env.wait_until(
       [&] {
@@ -158,11 +158,11 @@ SNR_TEST(abort_preempted, kGroupSmall, 8000000) {
       },
       200000, "training preempted by the inference job");
   // The GEMM finishes the tile in flight before it stops; wait for that.
-  uint64_t gemm_busy = h.stat(SNR_STAT_GEMM_BUSY);
+  uint64_t gemm_busy = h.unit_busy(SNR_UNIT_GEMM);
   h.env.wait_until(
       [&] {
         h.env.step(1200);
-        const uint64_t now = h.stat(SNR_STAT_GEMM_BUSY);
+        const uint64_t now = h.unit_busy(SNR_UNIT_GEMM);
         const bool settled = now == gemm_busy;
         gemm_busy = now;
         return settled;
@@ -180,7 +180,7 @@ SNR_TEST(abort_preempted, kGroupSmall, 8000000) {
 
   h.expect_status(step, SNR_OUTCOME_ABORTED, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "aborted preempted step");
   h.expect_status(job, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "inference job that preempted it");
-  h.expect_eq(h.stat(SNR_STAT_GEMM_BUSY), gemm_busy, "GEMM busy cycles after the abort (training resumed)");
+  h.expect_eq(h.unit_busy(SNR_UNIT_GEMM), gemm_busy, "GEMM busy cycles after the abort (training resumed)");
   h.expect_eq(h.reg_read(SNR_REG_TT_COMMITTED_LO), 0, "committed bits after the abort");
   h.expect(!any_write_into(h, versioned_base(kEntryMaster, 1), versioned_base(kEntryWork, 1) + kVersionedSize),
            "no shadow write from the aborted step");

@@ -68,7 +68,7 @@ SNR_TEST(err_infer_during_training, kGroupSmall, 6000000) {
   load_step_data(h, options);
   const StepPlan plan = build_step(h, layout, options);
   const uint64_t step = submit_program(h, SNR_CLASS_TRAIN, plan.program, layout.train_prog, kTrainImage);
-  h.env.wait_until([&] { return h.stat(SNR_STAT_GEMM_BUSY) > 2000; }, 2000000, "the long training GEMM");
+  h.env.wait_until([&] { return h.unit_busy(SNR_UNIT_GEMM) > 2000; }, 2000000, "the long training GEMM");
 
   Program infer;
   const unsigned bad = infer.load(0, kEntryIn, 0, 64, 64, 4, layout.train_data, 1);

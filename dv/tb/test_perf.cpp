@@ -109,7 +109,7 @@ SNR_TEST(latency_k4096, kGroupPerf, 20000000) {
   train.end();
 
   const uint64_t step = submit_program(h, SNR_CLASS_TRAIN, train, layout.train_prog, kTrainImage);
-  h.env.wait_until([&] { return h.stat(SNR_STAT_GEMM_BUSY) > 2500; }, 4000000, "the K = 4096 GEMM");
+  h.env.wait_until([&] { return h.unit_busy(SNR_UNIT_GEMM) > 2500; }, 4000000, "the K = 4096 GEMM");
   const Program infer = build_infer(h, layout, options);
   const uint64_t job = submit_program(h, SNR_CLASS_INFER, infer, layout.infer_prog, kInferImage);
   const uint64_t doorbell = h.last_write_cycle();
@@ -288,7 +288,7 @@ void utilization(Harness& h, unsigned mode, uint16_t m, uint16_t n, uint16_t k) 
   const std::string shape = std::to_string(m) + " x " + std::to_string(n) + " x " + std::to_string(k);
   h.expect_status(slot, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, shape + " GEMM job");
 
-  const uint64_t busy = h.stat(SNR_STAT_GEMM_BUSY), mac = h.stat(SNR_STAT_MAC_ACTIVE);
+  const uint64_t busy = h.unit_busy(SNR_UNIT_GEMM), mac = h.stat(SNR_STAT_MAC_ACTIVE);
   const double macs = double(m) * n * k, per_cycle = double(h.build.array) * h.build.array;
   const double util = busy ? macs / (per_cycle * double(busy)) : 0.0;
   const char* names[] = {"A x B", "A^T x B", "A x B^T"};

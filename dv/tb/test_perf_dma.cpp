@@ -106,7 +106,7 @@ double run(Harness& h, const Setup& s, const Shape& shape, unsigned latency, Mix
   h.reg_write(SNR_REG_STATS_CLEAR, 1);
   const uint64_t slot = run_program(h, SNR_CLASS_TRAIN, p, s.layout.train_prog, kTrainImage, 4000000);
   h.expect_status(slot, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, std::string(shape.name) + " job");
-  const uint64_t busy = h.stat(SNR_STAT_DMA_BUSY);
+  const uint64_t busy = h.dma_busy();
   return busy ? double(bytes) / double(busy) : 0.0;
 }
 
@@ -182,7 +182,7 @@ void beside_gemm(Harness& h) {
     h.reg_write(SNR_REG_STATS_CLEAR, 1);
     const uint64_t slot = run_program(h, SNR_CLASS_TRAIN, p, s.layout.train_prog, kTrainImage, 4000000);
     h.expect_status(slot, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "DMA beside a GEMM");
-    const uint64_t busy = h.stat(SNR_STAT_DMA_BUSY), gemm = h.stat(SNR_STAT_GEMM_BUSY);
+    const uint64_t busy = h.dma_busy(), gemm = h.unit_busy(SNR_UNIT_GEMM);
     const double rate = busy ? double(2 * s.total) / double(busy) : 0.0;
     std::printf("  load and store beside a %u^3 GEMM, latency %u: %.2f bytes/cycle, DMA busy %llu, GEMM busy %llu cycles\n",
                 size, latency, rate, static_cast<unsigned long long>(busy), static_cast<unsigned long long>(gemm));

@@ -50,11 +50,11 @@ uint64_t run_opt_job(Harness& h, const Layout& layout, const OptKind& kind, uint
   }
   p.end();
 
-  const uint64_t before = h.stat(SNR_STAT_OPT_BUSY);
+  const uint64_t before = h.unit_busy(SNR_UNIT_OPT);
   const uint64_t slot = run_program(h, SNR_CLASS_TRAIN, p, layout.train_prog, kTrainImage, 4000000);
   h.expect_status(slot, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, kind.name);
   h.compare_memory(kind.name);
-  return h.stat(SNR_STAT_OPT_BUSY) - before;
+  return h.unit_busy(SNR_UNIT_OPT) - before;
 }
 
 }  // namespace

@@ -98,9 +98,9 @@ SNR_TEST(perf_vec, kGroupPerf, 40000000) {
       VecJob job(h, layout, SNR_CLASS_TRAIN);
       uint8_t flags = 0;
       job.op(shape_op(job, s.fn, rows, cols, flags), flags);
-      const uint64_t before = h.stat(SNR_STAT_VEC_BUSY);
+      const uint64_t before = h.unit_busy(SNR_UNIT_VEC);
       const uint64_t slot = job.run(4000000);
-      const uint64_t busy = h.stat(SNR_STAT_VEC_BUSY) - before;
+      const uint64_t busy = h.unit_busy(SNR_UNIT_VEC) - before;
       h.expect_status(slot, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, std::string(s.name) + " job");
       job.compare();
       const double elements = double(rows) * cols;

@@ -81,7 +81,7 @@ SNR_TEST(preempt_dma_gemm, kGroupSmall | kGroupLarge, 12000000) {
         return under_gemm;
       },
       3000000, "the second training load");
-  const uint64_t gemm_busy = h.stat(SNR_STAT_GEMM_BUSY);
+  const uint64_t gemm_busy = h.unit_busy(SNR_UNIT_GEMM);
   const uint64_t job = submit_program(h, SNR_CLASS_INFER, infer, layout.infer_prog, kInferImage);
   h.expect(gemm_busy > 0, "the first training GEMM was running when the inference doorbell rang");
   h.expect(wait_inference(h, 3000000), "training seen preempted");
@@ -153,7 +153,7 @@ SNR_TEST(preempt_ring_wrap, kGroupSmall, 12000000) {
   h.mem_load(kInferImage, infer.image());
 
   const uint64_t step = submit_program(h, SNR_CLASS_TRAIN, plan.program, layout.train_prog, kTrainImage);
-  h.env.wait_until([&] { return h.stat(SNR_STAT_GEMM_BUSY) > 1500; }, 3000000, "the long GEMM");
+  h.env.wait_until([&] { return h.unit_busy(SNR_UNIT_GEMM) > 1500; }, 3000000, "the long GEMM");
   h.model.start_job(snr::CLS_TRAIN);
 
   const unsigned total = 7;

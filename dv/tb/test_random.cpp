@@ -544,7 +544,7 @@ void Scenario::check_stopped(Tracked& job, const snr::Model& before, const snr::
   }
 
   // tiles and bytes lie between none and what the run without the stop counts
-  for (unsigned index : {snr::STAT_TILES, snr::STAT_DMA_BYTES}) {
+  for (unsigned index : {snr::STAT_TILES, snr::STAT_BYTES_LOADED, snr::STAT_BYTES_STORED}) {
     const int64_t model_part = static_cast<int64_t>(h_.model.stats[index] - before.stats[index]);
     const int64_t full = static_cast<int64_t>(b.stats[index] - before.stats[index]);
     stat_lo_[index] -= model_part;
@@ -747,7 +747,8 @@ void Scenario::process() {
 // HOST ACTIONS
 
 uint32_t Scenario::busy_units() {
-  static const unsigned stats[] = {SNR_STAT_DMA_BUSY, SNR_STAT_GEMM_BUSY, SNR_STAT_VEC_BUSY, SNR_STAT_OPT_BUSY};
+  static const unsigned stats[] = {SNR_STAT_BUSY(SNR_CLASS_TRAIN, SNR_UNIT_LOAD), SNR_STAT_BUSY(SNR_CLASS_TRAIN, SNR_UNIT_GEMM),
+                                   SNR_STAT_BUSY(SNR_CLASS_TRAIN, SNR_UNIT_VEC), SNR_STAT_BUSY(SNR_CLASS_TRAIN, SNR_UNIT_OPT)};
   uint32_t before[4], units = 0;
   for (unsigned u = 0; u < 4; ++u) before[u] = h_.reg_read(SNR_REG_STAT_LO(stats[u]));
   for (unsigned u = 0; u < 4; ++u) {
@@ -1313,7 +1314,7 @@ void abort_while_stopping(Harness& h, bool dma_training) {
   if (dma_training) {
     h.env.wait_until([&] { return h.env.mem.reads_outstanding() >= 8; }, 200000, "the slow training load");
   } else {
-    h.env.wait_until([&] { return h.stat(SNR_STAT_GEMM_BUSY) > 1500; }, 3000000, "the long GEMM");
+    h.env.wait_until([&] { return h.unit_busy(SNR_UNIT_GEMM) > 1500; }, 3000000, "the long GEMM");
   }
   const uint64_t job = submit_program(h, SNR_CLASS_INFER, infer, layout.infer_prog, kInferImage);
   h.env.wait_until([&] { return (h.reg_read(SNR_REG_STATE) & SNR_STATE_TRAIN_PREEMPTED) != 0; }, 200000,

@@ -20,6 +20,7 @@ std::vector<RegInfo> listed_registers() {
   std::vector<RegInfo> regs = {
       {SNR_REG_ID, "ID", kRO, 0},
       {SNR_REG_BUILD, "BUILD", kRO, 0},
+      {SNR_REG_VERSION, "VERSION", kRO, 0},
       {SNR_REG_IRQ_STATUS, "IRQ_STATUS", kW1C, 0},
       {SNR_REG_IRQ_ENABLE, "IRQ_ENABLE", kRW, SNR_IRQ_MASK},
       {SNR_REG_ABORT, "ABORT", kWO, 0},
@@ -55,6 +56,12 @@ std::vector<RegInfo> listed_registers() {
       {SNR_REG_NORM_HI, "NORM_HI", kRO, 0},
       {SNR_REG_STEP_FLAGS, "STEP_FLAGS", kRO, 0},
       {SNR_REG_TABLE_STATUS, "TABLE_STATUS", kRO, 0},
+      {SNR_REG_TRAIN_CTX, "TRAIN_CTX", kRO, 0},
+      {SNR_REG_TRAIN_LOOP, "TRAIN_LOOP", kRO, 0},
+      {SNR_REG_INFER_CTX, "INFER_CTX", kRO, 0},
+      {SNR_REG_INFER_LOOP, "INFER_LOOP", kRO, 0},
+      {SNR_REG_INFER_LATENCY_MAX, "INFER_LATENCY_MAX", kRO, 0},
+      {SNR_REG_STATS_FREEZE, "STATS_FREEZE", kRW, SNR_STATS_FREEZE_HOLD},
       {SNR_REG_STATS_CLEAR, "STATS_CLEAR", kWO, 0},
   };
   static const char* ring_names[2][5] = {
@@ -68,11 +75,17 @@ std::vector<RegInfo> listed_registers() {
     regs.push_back({SNR_REG_RING_HEAD(c), ring_names[c][4], kRO, 0});
   }
   static const char* stat_names[SNR_NUM_STATS * 2] = {
-      "STAT_CYCLES_LO",     "STAT_CYCLES_HI",     "STAT_DMA_BUSY_LO", "STAT_DMA_BUSY_HI",   "STAT_GEMM_BUSY_LO",
-      "STAT_GEMM_BUSY_HI",  "STAT_VEC_BUSY_LO",   "STAT_VEC_BUSY_HI", "STAT_OPT_BUSY_LO",   "STAT_OPT_BUSY_HI",
-      "STAT_MAC_ACTIVE_LO", "STAT_MAC_ACTIVE_HI", "STAT_TILES_LO",    "STAT_TILES_HI",      "STAT_PREEMPT_LO",
-      "STAT_PREEMPT_HI",    "STAT_COMMITS_LO",    "STAT_COMMITS_HI",  "STAT_DISCARDS_LO",   "STAT_DISCARDS_HI",
-      "STAT_DMA_BYTES_LO",  "STAT_DMA_BYTES_HI"};
+      "CYCLES_LO",         "CYCLES_HI",         "MAC_ACTIVE_LO",     "MAC_ACTIVE_HI",     "TILES_LO",
+      "TILES_HI",          "PREEMPTIONS_LO",    "PREEMPTIONS_HI",    "COMMITS_LO",        "COMMITS_HI",
+      "DISCARDS_LO",       "DISCARDS_HI",       "JOBS_TRAIN_LO",     "JOBS_TRAIN_HI",     "JOBS_INFER_LO",
+      "JOBS_INFER_HI",     "BYTES_LOADED_LO",   "BYTES_LOADED_HI",   "BYTES_STORED_LO",   "BYTES_STORED_HI",
+      "AXI_RD_WAIT_LO",    "AXI_RD_WAIT_HI",    "AXI_WR_WAIT_LO",    "AXI_WR_WAIT_HI",    "SPAD_WAIT_GEMM_LO",
+      "SPAD_WAIT_GEMM_HI", "SPAD_WAIT_VEC_LO",  "SPAD_WAIT_VEC_HI",  "SPAD_WAIT_OPT_LO",  "SPAD_WAIT_OPT_HI",
+      "SPAD_WAIT_DMA_LO",  "SPAD_WAIT_DMA_HI",  "SPAD_WAIT_CP_LO",   "SPAD_WAIT_CP_HI",   "BUSY_0_0_LO",
+      "BUSY_0_0_HI",       "BUSY_0_1_LO",       "BUSY_0_1_HI",       "BUSY_0_2_LO",       "BUSY_0_2_HI",
+      "BUSY_0_3_LO",       "BUSY_0_3_HI",       "BUSY_0_4_LO",       "BUSY_0_4_HI",       "BUSY_1_0_LO",
+      "BUSY_1_0_HI",       "BUSY_1_1_LO",       "BUSY_1_1_HI",       "BUSY_1_2_LO",       "BUSY_1_2_HI",
+      "BUSY_1_3_LO",       "BUSY_1_3_HI",       "BUSY_1_4_LO",       "BUSY_1_4_HI"};
   for (unsigned i = 0; i < SNR_NUM_STATS; ++i) {
     regs.push_back({SNR_REG_STAT_LO(i), stat_names[2 * i], kRO, 0});
     regs.push_back({SNR_REG_STAT_HI(i), stat_names[2 * i + 1], kRO, 0});
@@ -100,6 +113,8 @@ void check_reset_values(Harness& h, const std::string& when) {
     uint32_t want = 0;
     if (reg.offset == SNR_REG_ID) want = SNR_ID_VALUE;
     if (reg.offset == SNR_REG_BUILD) want = expected_build(h);
+    if (reg.offset == SNR_REG_VERSION) want = SNR_VERSION_VALUE;
+    if (reg.offset == SNR_REG_TRAIN_CTX || reg.offset == SNR_REG_INFER_CTX) want = SNR_CTX_OP_NONE;
     h.expect_eq(got.data, want, when + ": reset value of " + reg.name);
     h.expect_eq(model_value, want, when + ": model reset value of " + std::string(reg.name));
   }
@@ -159,6 +174,8 @@ SNR_TEST(reg_access, kGroupSmall, 400000) {
     }
   }
 
+  h.reg_write(SNR_REG_STATS_FREEZE, 0);
+
   // PARTIAL STROBES
   h.reg_write(SNR_REG_CFG_LR, 0x11223344);
   h.reg_write(SNR_REG_CFG_LR, 0xAABBCCDD, 0x5);
@@ -190,11 +207,19 @@ SNR_TEST(reg_access, kGroupSmall, 400000) {
   h.expect_eq(h.reg_read(SNR_REG_CFG_LR), 0x11BB33DD, "CFG_LR after the unlisted writes");
   h.expect_eq(h.reg_read(SNR_REG_IRQ_STATUS), 0, "IRQ_STATUS after the unlisted writes");
 
-  // STATISTICS CLEAR
+  // STATISTICS CLEAR AND FREEZE
   const uint64_t cycles = h.stat(SNR_STAT_CYCLES);
   h.expect(cycles > 1000, "cycle counter counts");
   h.reg_write(SNR_REG_STATS_CLEAR, 1);
   h.expect(h.stat(SNR_STAT_CYCLES) < 100, "STATS_CLEAR restarts the cycle counter");
+  h.reg_write(SNR_REG_STATS_FREEZE, SNR_STATS_FREEZE_HOLD);
+  const uint64_t frozen = h.stat(SNR_STAT_CYCLES);
+  h.env.step(50);
+  h.expect_eq(h.stat(SNR_STAT_CYCLES), frozen, "STATS_FREEZE holds the cycle counter");
+  h.reg_write(SNR_REG_STATS_CLEAR, 1);
+  h.expect_eq(h.stat(SNR_STAT_CYCLES), 0, "STATS_CLEAR clears while frozen");
+  h.reg_write(SNR_REG_STATS_FREEZE, 0);
+  h.expect(h.stat(SNR_STAT_CYCLES) > 0, "counting resumes after the freeze");
 
   h.compare_registers();
 }

@@ -172,8 +172,8 @@ SNR_TEST(review_abort_long_gemm, kGroupSmall, 6000000) {
       h.post(SNR_CLASS_TRAIN, descriptor(layout.train_prog, static_cast<uint16_t>(second.size()), kTrainImage + 0x4000, true));
   h.doorbell(SNR_CLASS_TRAIN);
 
-  h.env.wait_until([&] { return h.stat(SNR_STAT_GEMM_BUSY) >= 64; }, 2000000, "the K = 4096 GEMM to start");
-  const uint64_t busy_at_abort = h.stat(SNR_STAT_GEMM_BUSY);
+  h.env.wait_until([&] { return h.unit_busy(SNR_UNIT_GEMM) >= 64; }, 2000000, "the K = 4096 GEMM to start");
+  const uint64_t busy_at_abort = h.unit_busy(SNR_UNIT_GEMM);
   h.model.start_job(snr::CLS_TRAIN);
   h.model.request_abort(snr::AbortTiming::kBeforeFlip, gemm_op);
   h.reg_write(SNR_REG_ABORT, SNR_ABORT_REQUEST);
@@ -604,7 +604,7 @@ SNR_TEST(review_status_before_head, kGroupSmall, 8000000) {
     watched = slot;
     const uint32_t want_head = h.tail(job.cls);
     if (job.abort) {
-      h.env.wait_until([&] { return h.stat(SNR_STAT_GEMM_BUSY) > 300; }, 1000000, "the GEMM of the step to abort");
+      h.env.wait_until([&] { return h.unit_busy(SNR_UNIT_GEMM) > 300; }, 1000000, "the GEMM of the step to abort");
       h.model.start_job(snr::CLS_TRAIN);
       h.model.request_abort(snr::AbortTiming::kBeforeFlip, 3);
       h.reg_write(SNR_REG_ABORT, SNR_ABORT_REQUEST);

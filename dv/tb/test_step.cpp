@@ -347,7 +347,7 @@ class StepProfile {
   static constexpr uint64_t kInterval = 32;
 
   explicit StepProfile(Harness& harness) : h(harness) {
-    bytes_ = h.stat(SNR_STAT_DMA_BYTES);
+    bytes_ = h.dma_bytes();
     last_ = sample_counters();
   }
 
@@ -414,7 +414,7 @@ class StepProfile {
       advance(kInterval);
     }
     sample();
-    bytes_ = h.stat(SNR_STAT_DMA_BYTES) - bytes_;
+    bytes_ = h.dma_bytes() - bytes_;
   }
 
   uint64_t cycles() const { return cycles_; }
@@ -455,7 +455,12 @@ class StepProfile {
 
   Counters sample_counters() {
     Counters c{};
-    for (unsigned i = 0; i < c.size(); ++i) c[i] = h.reg_read(SNR_REG_STAT_LO(SNR_STAT_CYCLES + i));
+    c[0] = h.reg_read(SNR_REG_STAT_LO(SNR_STAT_CYCLES));
+    for (unsigned u = 0; u < kUnits; ++u) {
+      c[1 + u] = h.reg_read(SNR_REG_STAT_LO(SNR_STAT_BUSY(SNR_CLASS_TRAIN, u))) +
+                 h.reg_read(SNR_REG_STAT_LO(SNR_STAT_BUSY(SNR_CLASS_INFER, u)));
+    }
+    c[5] = h.reg_read(SNR_REG_STAT_LO(SNR_STAT_MAC_ACTIVE));
     return c;
   }
 
@@ -500,7 +505,7 @@ SNR_TEST(step_mini, kGroupSmall | kGroupLarge, 6000000) {
   StepProfile profile(h);
   const uint64_t slot = bench.post_step(0);
 
-  profile.until([&] { return h.stat(SNR_STAT_GEMM_BUSY) > 0; }, 1000000, "the first training GEMM");
+  profile.until([&] { return h.unit_busy(SNR_UNIT_GEMM) > 0; }, 1000000, "the first training GEMM");
   std::vector<InferJob> step_jobs;
   step_jobs.push_back(bench.run_infer(0, 400000));
   wait_shadow_write(h, profile, bench.im, 0, 4000000);
@@ -549,7 +554,7 @@ SNR_TEST(step_train20, 0, 200000000) {
     // The first step places its job in the first GEMM; later steps at a
     // random point between 5% and 90% of the first step.
     if (s == 0) {
-      profile.until([&] { return h.stat(SNR_STAT_GEMM_BUSY) > 0; }, 2000000, "the first training GEMM");
+      profile.until([&] { return h.unit_busy(SNR_UNIT_GEMM) > 0; }, 2000000, "the first training GEMM");
     } else {
       const uint64_t at = step0_cycles * (5 + h.rng() % 86) / 100;
       profile.advance(at > 0 ? at : 1);

@@ -276,8 +276,8 @@ SNR_TEST(vec_table_reload_preempt, kGroupSmall, 6000000) {
   softmax(infer, si, 16, 16, true, 0);
 
   const uint64_t train_slot = train.submit();
-  const uint64_t vec_start = h.stat(SNR_STAT_VEC_BUSY);
-  h.env.wait_until([&] { return h.stat(SNR_STAT_VEC_BUSY) > vec_start + 2000; }, 2000000, "the first training softmax");
+  const uint64_t vec_start = h.unit_busy(SNR_UNIT_VEC);
+  h.env.wait_until([&] { return h.unit_busy(SNR_UNIT_VEC) > vec_start + 2000; }, 2000000, "the first training softmax");
   const uint64_t infer_slot = infer.submit();
   bool preempted = false;
   h.env.wait_until(

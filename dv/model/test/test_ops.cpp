@@ -796,7 +796,7 @@ void test_dma_moves() {
   CHECK_EQ(m.spad[11 * 64 + 63], 0);
   CHECK_EQ(m.spad[12 * 64], uint8_t(128 * 7 + 1));
   CHECK_EQ(m.spad[14 * 64], 0xEE);
-  CHECK_EQ(m.stats[STAT_DMA_BYTES], 224);  // 7 beats of 16 bytes per 100-byte row
+  CHECK_EQ(m.stats[STAT_BYTES_LOADED], 224);  // 7 beats of 16 bytes per 100-byte row
 
   // store both rows back at offset 1024, packed 112 bytes apart
   DmaOp store = dma(DMA_STORE, DMA_MF_ENTRY, 0, 1024, 112, 100, 2, 10, 2);

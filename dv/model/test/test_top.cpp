@@ -138,13 +138,22 @@ void test_registers() {
   CHECK_EQ(Model(kLargeBuild).reg_read(reg::BUILD).data, 0x000F1020);
 
   // unlisted offsets
-  CHECK(m.reg_read(0x008).slverr);
-  CHECK_EQ(m.reg_read(0x008).data, 0);
-  CHECK(m.reg_write(0x008, 1).slverr);
-  CHECK(m.reg_read(0x258).slverr);
+  CHECK(m.reg_read(0x00C).slverr);
+  CHECK_EQ(m.reg_read(0x00C).data, 0);
+  CHECK(m.reg_write(0x00C, 1).slverr);
+  CHECK(m.reg_read(0x2D8).slverr);
+  CHECK(m.reg_read(0x2E4).slverr);
   CHECK(m.reg_read(0x118).slverr);
+  CHECK(m.reg_read(0x130).slverr);
   CHECK(m.reg_read(0x074).slverr);
-  CHECK(!m.reg_read(0x254).slverr);
+  CHECK(!m.reg_read(0x2D4).slverr);
+  CHECK(!m.reg_read(reg::INFER_LATENCY_MAX).slverr);
+  CHECK_EQ(b.read(reg::VERSION), 0x100);
+  CHECK_EQ(b.read(reg::TRAIN_CTX), 0xFFFF);
+  CHECK_EQ(b.read(reg::TRAIN_CTX + 8), 0xFFFF);
+  b.write(reg::STATS_FREEZE, 3);
+  CHECK_EQ(b.read(reg::STATS_FREEZE), 1);
+  b.write(reg::STATS_FREEZE, 0);
   CHECK(!m.reg_read(reg::STATS_CLEAR).slverr);
   CHECK(!m.reg_write(reg::ID, 5).slverr);
   CHECK_EQ(b.read(reg::ID), 0x534E5231);
@@ -179,12 +188,12 @@ void test_registers() {
   CHECK(!m.run_job(CLS_TRAIN));
 
   // the high word of a counter is latched by the low word read
-  m.stats[STAT_DMA_BYTES] = 0x100000005ull;
-  CHECK_EQ(b.read(reg::STATS + 8 * STAT_DMA_BYTES), 5);
-  m.stats[STAT_DMA_BYTES] = 0x200000000ull;
-  CHECK_EQ(b.read(reg::STATS + 8 * STAT_DMA_BYTES + 4), 1);
-  CHECK_EQ(b.read(reg::STATS + 8 * STAT_DMA_BYTES), 0);
-  CHECK_EQ(b.read(reg::STATS + 8 * STAT_DMA_BYTES + 4), 2);
+  m.stats[STAT_BYTES_LOADED] = 0x100000005ull;
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_LOADED), 5);
+  m.stats[STAT_BYTES_LOADED] = 0x200000000ull;
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_LOADED + 4), 1);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_LOADED), 0);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_LOADED + 4), 2);
   b.write(reg::STATS_CLEAR, 1);
 
   // tensor table programming results
@@ -256,8 +265,8 @@ void test_commit_and_pin() {
   // statistics: two commits and 64 bytes on each of 10 data ops
   CHECK_EQ(b.read(reg::STATS + 8 * STAT_COMMITS), 2);
   CHECK_EQ(b.read(reg::STATS + 8 * STAT_DISCARDS), 0);
-  CHECK_EQ(b.read(reg::STATS + 8 * STAT_DMA_BYTES), 10 * 64);
-  CHECK_EQ(b.read(reg::STATS + 8 * STAT_DMA_BYTES + 4), 0);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_LOADED) + b.read(reg::STATS + 8 * STAT_BYTES_STORED), 10 * 64);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_BYTES_LOADED + 4), 0);
   b.write(reg::STATS_CLEAR, 0);
   CHECK_EQ(b.read(reg::STATS + 8 * STAT_COMMITS), 0);
 
