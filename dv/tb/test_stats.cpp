@@ -9,9 +9,7 @@ namespace tb {
 
 namespace {
 
-namespace reg = snr::reg;
-
-constexpr unsigned kCounters = snr::STAT_COUNT;
+constexpr unsigned kCounters = SNR_NUM_STATS;
 constexpr uint64_t kTrainData = 0x10000;  // offsets in the input and output entries
 constexpr uint64_t kSlowData = 0x38000;
 constexpr uint64_t kDiscardData = 0x40000;
@@ -361,7 +359,7 @@ uint64_t StatsTest::infer_job(const std::string& name, unsigned slot, bool slow)
 // CHECKS
 
 void StatsTest::check_context(const std::string& when) {
-  static const uint32_t regs[] = {reg::TRAIN_CTX, reg::TRAIN_LOOP, reg::INFER_CTX, reg::INFER_LOOP};
+  static const uint32_t regs[] = {SNR_REG_TRAIN_CTX, SNR_REG_TRAIN_LOOP, SNR_REG_INFER_CTX, SNR_REG_INFER_LOOP};
   static const char* const names[] = {"TRAIN_CTX", "TRAIN_LOOP", "INFER_CTX", "INFER_LOOP"};
   for (unsigned i = 0; i < 4; ++i)
     h_.expect_eq(h_.reg_read(regs[i]), h_.model.reg_read(regs[i]).data, when + ": " + names[i] + " against the model");
@@ -378,7 +376,7 @@ void StatsTest::check_counters(const std::string& when, bool frozen, bool verbos
     const std::string name = when + ": " + kCounterNames[n];
     h_.expect(lo.resp == kRespOkay && hi.resp == kRespOkay, name + " answered an error");
 
-    if (n == snr::STAT_MAC_ACTIVE) {
+    if (n == SNR_STAT_MAC_ACTIVE) {
       // Each K-step streams at most ARRAY rows, and at least the tile's own rows.
       uint64_t low = 0, high = 0;
       for (const Gemm& g : gemms_) {
@@ -392,15 +390,15 @@ void StatsTest::check_counters(const std::string& when, bool frozen, bool verbos
                                                ", " + std::to_string(high) + "] from the GEMM shapes");
     } else {
       uint64_t want = 0;
-      const bool from_probe = n == snr::STAT_CYCLES || n >= snr::STAT_AXI_RD_WAIT || n == snr::STAT_BYTES_LOADED ||
-                              n == snr::STAT_BYTES_STORED;
+      const bool from_probe = n == SNR_STAT_CYCLES || n >= SNR_STAT_AXI_RD_WAIT || n == SNR_STAT_BYTES_LOADED ||
+                              n == SNR_STAT_BYTES_STORED;
       if (from_probe) want = counting_.expect(probe_, n, lo.cycle);
-      if (!from_probe || n == snr::STAT_BYTES_LOADED || n == snr::STAT_BYTES_STORED) {
+      if (!from_probe || n == SNR_STAT_BYTES_LOADED || n == SNR_STAT_BYTES_STORED) {
         const uint64_t model = model_value(n);
         if (from_probe) h_.expect_eq(model, want, name + ": model against the bus beats");
         want = model;
       }
-      if (n == snr::stat_busy(SNR_CLASS_INFER, snr::UNIT_OPT)) h_.expect_eq(want, 0, name + ": monitor count");
+      if (n == SNR_STAT_BUSY(SNR_CLASS_INFER, SNR_UNIT_OPT)) h_.expect_eq(want, 0, name + ": monitor count");
       h_.expect_eq(got, want, name);
     }
     if (frozen && !have_frozen_ && verbose) std::printf("  %-16s %llu\n", kCounterNames[n], static_cast<unsigned long long>(got));
@@ -409,14 +407,14 @@ void StatsTest::check_counters(const std::string& when, bool frozen, bool verbos
   }
   have_frozen_ = frozen;
 
-  const Access latency = read_reg(h_, reg::INFER_LATENCY_MAX);
+  const Access latency = read_reg(h_, SNR_REG_INFER_LATENCY_MAX);
   h_.expect_eq(latency.data, latency_max(latency_, counting_), when + ": INFER_LATENCY_MAX");
 }
 
 void StatsTest::check_offsets() {
-  for (uint32_t offset = reg::STATS; offset <= reg::STATS_CLEAR; offset += 4) {
-    const bool listed = offset < reg::STATS + 8 * kCounters || offset == reg::INFER_LATENCY_MAX ||
-                        offset == reg::STATS_FREEZE || offset == reg::STATS_CLEAR;
+  for (uint32_t offset = SNR_REG_STAT_LO(0); offset <= SNR_REG_STATS_CLEAR; offset += 4) {
+    const bool listed = offset < SNR_REG_STAT_LO(0) + 8 * kCounters || offset == SNR_REG_INFER_LATENCY_MAX ||
+                        offset == SNR_REG_STATS_FREEZE || offset == SNR_REG_STATS_CLEAR;
     const AxilAccess got = h_.env.access(false, offset);
     h_.expect_eq(got.resp, listed ? kRespOkay : kRespSlvErr, "RRESP of " + hex32(offset));
     if (!listed) {
@@ -424,10 +422,10 @@ void StatsTest::check_offsets() {
       write_reg(h_, offset, 0xFFFFFFFF);
     }
   }
-  for (uint32_t offset : {reg::VERSION, reg::TRAIN_CTX, reg::TRAIN_LOOP, reg::INFER_CTX, reg::INFER_LOOP})
+  for (uint32_t offset : {SNR_REG_VERSION, SNR_REG_TRAIN_CTX, SNR_REG_TRAIN_LOOP, SNR_REG_INFER_CTX, SNR_REG_INFER_LOOP})
     h_.expect_eq(h_.env.access(false, offset).resp, kRespOkay, "RRESP of " + hex32(offset));
-  h_.expect_eq(h_.reg_read(reg::VERSION), 0x00000100u, "VERSION");
-  h_.expect_eq(h_.model.reg_read(reg::VERSION).data, 0x00000100u, "model VERSION");
+  h_.expect_eq(h_.reg_read(SNR_REG_VERSION), 0x00000100u, "VERSION");
+  h_.expect_eq(h_.model.reg_read(SNR_REG_VERSION).data, 0x00000100u, "model VERSION");
 }
 
 // SEQUENCE
@@ -436,7 +434,7 @@ void StatsTest::run() {
   Counting& c = counting_;
 
   // HIGH WORDS AFTER A CLEAR, BEFORE ANY LOW READ
-  c.clear(write_reg(h_, reg::STATS_CLEAR, 1).cycle);
+  c.clear(write_reg(h_, SNR_REG_STATS_CLEAR, 1).cycle);
   h_.env.step(50);
   for (unsigned n = 0; n < kCounters; ++n)
     h_.expect_eq(h_.reg_read(SNR_REG_STAT_HI(n)), 0, std::string("high word of ") + kCounterNames[n] + " after a clear");
@@ -463,7 +461,7 @@ void StatsTest::run() {
   // PREEMPTION OF A LOOPING GEMM BY A SLOW INFERENCE JOB
   const Program looping = train_loop_gemm();
   const uint64_t t2 = submit(SNR_CLASS_TRAIN, looping);
-  const unsigned gemm_train = snr::stat_busy(SNR_CLASS_TRAIN, snr::UNIT_GEMM);
+  const unsigned gemm_train = SNR_STAT_BUSY(SNR_CLASS_TRAIN, SNR_UNIT_GEMM);
   const uint64_t watch = h_.env.cycle();
   const uint64_t slow = kScratch0 + kSlowData;
   h_.env.wait_until([&] { return probe_.count(gemm_train, watch, h_.env.cycle() - 1) > 64 && probe_.first_burst(watch, slow, slow + 8 * 1024); },
@@ -477,10 +475,10 @@ void StatsTest::run() {
   h_.expect((state & SNR_STATE_TRAIN_PREEMPTED) != 0, "training preempted while the slow load runs");
   // The GEMM, the slow load and the LOOP behind them issued, so op 2 is
   // next with counter 0 at 1.
-  h_.expect_eq(h_.reg_read(reg::TRAIN_CTX), 2u | 1u << 16, "TRAIN_CTX while preempted");
-  h_.expect_eq(h_.reg_read(reg::TRAIN_LOOP), 1, "TRAIN_LOOP while preempted");
-  h_.expect_eq(h_.reg_read(reg::INFER_CTX), 1, "INFER_CTX while the first load of the job runs");
-  h_.expect_eq(h_.reg_read(reg::INFER_LOOP), 0, "INFER_LOOP while the first load of the job runs");
+  h_.expect_eq(h_.reg_read(SNR_REG_TRAIN_CTX), 2u | 1u << 16, "TRAIN_CTX while preempted");
+  h_.expect_eq(h_.reg_read(SNR_REG_TRAIN_LOOP), 1, "TRAIN_LOOP while preempted");
+  h_.expect_eq(h_.reg_read(SNR_REG_INFER_CTX), 1, "INFER_CTX while the first load of the job runs");
+  h_.expect_eq(h_.reg_read(SNR_REG_INFER_LOOP), 0, "INFER_LOOP while the first load of the job runs");
   h_.wait_head(SNR_CLASS_INFER, h_.tail(SNR_CLASS_INFER), 200000);
   h_.env.mem.clear_delays();
   h_.expect((h_.reg_read(SNR_REG_STATE) & SNR_STATE_TRAIN_ACTIVE) != 0, "training still active after the first preemption");
@@ -532,7 +530,7 @@ void StatsTest::run() {
   h_.model.run_all();
   h_.expect_status(i2, SNR_OUTCOME_ERROR, SNR_ERR_WINDOW, 2, "inference job failing after its GEMM");
   check_context("after the failed inference job");
-  h_.expect_eq(h_.reg_read(reg::INFER_CTX), 2u | 1u << 17, "INFER_CTX after an error in a loop body");
+  h_.expect_eq(h_.reg_read(SNR_REG_INFER_CTX), 2u | 1u << 17, "INFER_CTX after an error in a loop body");
 
   // A DESCRIPTOR FETCH ERROR
   const uint64_t bad = h_.post(SNR_CLASS_INFER, descriptor(layout_.infer_prog, 0, 0, true));
@@ -558,15 +556,15 @@ void StatsTest::run() {
   }
 
   // FREEZE, THEN EVERY COUNTER TWICE
-  c.freeze(write_reg(h_, reg::STATS_FREEZE, 1).cycle, true);
-  h_.expect_eq(h_.reg_read(reg::STATS_FREEZE), 1, "STATS_FREEZE read back");
+  c.freeze(write_reg(h_, SNR_REG_STATS_FREEZE, 1).cycle, true);
+  h_.expect_eq(h_.reg_read(SNR_REG_STATS_FREEZE), 1, "STATS_FREEZE read back");
   check_counters("frozen", true, true);
   h_.env.step(500);
   check_counters("frozen, 500 cycles later", true);
   h_.compare_registers();
 
   // CLEAR WHILE FROZEN, THEN RESUME
-  c.clear(write_reg(h_, reg::STATS_CLEAR, 0).cycle);
+  c.clear(write_reg(h_, SNR_REG_STATS_CLEAR, 0).cycle);
   gemms_.clear();
   latency_.clear();
   h_.env.step(20);
@@ -574,12 +572,12 @@ void StatsTest::run() {
     h_.expect_eq(h_.reg_read(SNR_REG_STAT_HI(n)), 0, std::string("high word after a clear: ") + kCounterNames[n]);
     h_.expect_eq(h_.reg_read(SNR_REG_STAT_LO(n)), 0, std::string("cleared while frozen: ") + kCounterNames[n]);
   }
-  h_.expect_eq(h_.reg_read(reg::INFER_LATENCY_MAX), 0, "INFER_LATENCY_MAX cleared while frozen");
-  c.freeze(write_reg(h_, reg::STATS_FREEZE, 0).cycle, false);
-  const Access first = read_reg(h_, SNR_REG_STAT_LO(snr::STAT_CYCLES));
+  h_.expect_eq(h_.reg_read(SNR_REG_INFER_LATENCY_MAX), 0, "INFER_LATENCY_MAX cleared while frozen");
+  c.freeze(write_reg(h_, SNR_REG_STATS_FREEZE, 0).cycle, false);
+  const Access first = read_reg(h_, SNR_REG_STAT_LO(SNR_STAT_CYCLES));
   h_.env.step(h_.rng() % 300);
-  const Access second = read_reg(h_, SNR_REG_STAT_LO(snr::STAT_CYCLES));
-  h_.expect_eq(first.data, c.expect(probe_, snr::STAT_CYCLES, first.cycle), "CYCLES after the freeze ends");
+  const Access second = read_reg(h_, SNR_REG_STAT_LO(SNR_STAT_CYCLES));
+  h_.expect_eq(first.data, c.expect(probe_, SNR_STAT_CYCLES, first.cycle), "CYCLES after the freeze ends");
   h_.expect_eq(second.data - first.data, second.cycle - first.cycle, "CYCLES between two reads");
 
   // ONE MORE INFERENCE JOB FOR THE LATENCY REGISTER
@@ -595,10 +593,10 @@ void StatsTest::run() {
   // The preload is slowed down so that the three writes land first.
   h_.env.mem.add_delay(kInferImage, kInferImage + 64 * SNR_LINE_BYTES, 400, 0);
   const uint64_t i4 = infer_job("inference job cleared before its first data burst", 4, false);
-  c.clear(write_reg(h_, reg::STATS_CLEAR, 1).cycle);
+  c.clear(write_reg(h_, SNR_REG_STATS_CLEAR, 1).cycle);
   gemms_.clear();
-  c.freeze(write_reg(h_, reg::STATS_FREEZE, 1).cycle, true);
-  const uint64_t resumed = write_reg(h_, reg::STATS_FREEZE, 0).cycle;
+  c.freeze(write_reg(h_, SNR_REG_STATS_FREEZE, 1).cycle, true);
+  const uint64_t resumed = write_reg(h_, SNR_REG_STATS_FREEZE, 0).cycle;
   c.freeze(resumed, false);
   wait_all(400000);
   h_.env.mem.clear_delays();
@@ -609,7 +607,7 @@ void StatsTest::run() {
   h_.expect(latency_.back().first_data > resumed, "clear and freeze did not land before the first data burst");
   std::printf("  %s: first data burst %llu cycles after it became eligible\n", latency_.back().name.c_str(),
               static_cast<unsigned long long>(latency_.back().first_data - latency_.back().eligible));
-  c.freeze(write_reg(h_, reg::STATS_FREEZE, 1).cycle, true);
+  c.freeze(write_reg(h_, SNR_REG_STATS_FREEZE, 1).cycle, true);
   have_frozen_ = false;
   check_counters("frozen after the last job", true);
   check_context("after the last job");
@@ -618,9 +616,9 @@ void StatsTest::run() {
   // The second becomes eligible in the cycle after the first job's head
   // advance, two cycles after the B handshake of its status write, as its
   // last op is a store and leaves no scratchpad write waiting.
-  c.clear(write_reg(h_, reg::STATS_CLEAR, 1).cycle);
+  c.clear(write_reg(h_, SNR_REG_STATS_CLEAR, 1).cycle);
   latency_.clear();
-  c.freeze(write_reg(h_, reg::STATS_FREEZE, 0).cycle, false);
+  c.freeze(write_reg(h_, SNR_REG_STATS_FREEZE, 0).cycle, false);
   const Program queued = infer_copy(kInferSlot * 5, false);
   infer_copy(kInferSlot * 6, false);
   const uint64_t second_image = kInferImage + 0x2000;
@@ -649,16 +647,16 @@ void StatsTest::run() {
     std::printf("  %s: first data burst %llu cycles after it became eligible\n", latency_[j].name.c_str(),
                 static_cast<unsigned long long>(latency_[j].first_data - latency_[j].eligible));
   }
-  c.freeze(write_reg(h_, reg::STATS_FREEZE, 1).cycle, true);
+  c.freeze(write_reg(h_, SNR_REG_STATS_FREEZE, 1).cycle, true);
   have_frozen_ = false;
   check_counters("frozen after two queued jobs", true);
   check_context("at the end");
 
   // OFFSETS, THEN COUNTING AGAIN
   check_offsets();
-  write_reg(h_, SNR_REG_STAT_LO(snr::STAT_TILES), 0x1234);
-  write_reg(h_, SNR_REG_STAT_HI(snr::STAT_CYCLES), 0x1234);
-  c.freeze(write_reg(h_, reg::STATS_FREEZE, 0).cycle, false);
+  write_reg(h_, SNR_REG_STAT_LO(SNR_STAT_TILES), 0x1234);
+  write_reg(h_, SNR_REG_STAT_HI(SNR_STAT_CYCLES), 0x1234);
+  c.freeze(write_reg(h_, SNR_REG_STATS_FREEZE, 0).cycle, false);
   check_counters("counting again", false);
 }
 
@@ -691,13 +689,13 @@ SNR_TEST(stats_reset, kGroupSmall, 2000000) {
   p.loop(0, 0, 3);
   p.end();
   submit_program(h, SNR_CLASS_TRAIN, p, layout.train_prog, kTrainImage);
-  const unsigned gemm_train = snr::stat_busy(SNR_CLASS_TRAIN, snr::UNIT_GEMM);
+  const unsigned gemm_train = SNR_STAT_BUSY(SNR_CLASS_TRAIN, SNR_UNIT_GEMM);
   const uint64_t watch = h.env.cycle();
   h.env.wait_until([&] { return probe.count(gemm_train, watch, h.env.cycle() - 1) > 500; }, 200000, "the GEMM");
-  h.reg_write(snr::reg::STATS_FREEZE, 1);
+  h.reg_write(SNR_REG_STATS_FREEZE, 1);
   h.reg_write(SNR_REG_ABORT, 1);
-  h.expect(h.reg_read(SNR_REG_STAT_LO(snr::STAT_CYCLES)) > 0, "CYCLES before the reset");
-  h.expect(h.reg_read(snr::reg::TRAIN_CTX) != snr::kNoOpIndex, "TRAIN_CTX of the running job");
+  h.expect(h.reg_read(SNR_REG_STAT_LO(SNR_STAT_CYCLES)) > 0, "CYCLES before the reset");
+  h.expect(h.reg_read(SNR_REG_TRAIN_CTX) != SNR_CTX_OP_NONE, "TRAIN_CTX of the running job");
 
   // RESET AND A READ IN THE FIRST CYCLE
   h.env.set_reset(true);
@@ -705,7 +703,7 @@ SNR_TEST(stats_reset, kGroupSmall, 2000000) {
   h.model.reset();
   h.env.axil.set_max_delay(0);
   AxilAccess request;
-  request.addr = SNR_REG_STAT_LO(snr::STAT_CYCLES);
+  request.addr = SNR_REG_STAT_LO(SNR_STAT_CYCLES);
   h.env.axil.push(request);
   h.env.set_reset(false);
   AxilAccess done;
@@ -715,19 +713,19 @@ SNR_TEST(stats_reset, kGroupSmall, 2000000) {
   h.expect_eq(done.data, done.response_cycle - 1 - done.accept_cycle, "CYCLES read in the first cycle after reset");
 
   // EVERYTHING ELSE IS BACK AT ITS RESET VALUE
-  for (unsigned n = 0; n < snr::STAT_COUNT; ++n) {
-    if (n == snr::STAT_CYCLES) continue;
+  for (unsigned n = 0; n < SNR_NUM_STATS; ++n) {
+    if (n == SNR_STAT_CYCLES) continue;
     h.expect_eq(h.reg_read(SNR_REG_STAT_LO(n)), 0, "low word after reset of counter " + std::to_string(n));
     h.expect_eq(h.reg_read(SNR_REG_STAT_HI(n)), 0, "high word after reset of counter " + std::to_string(n));
   }
-  for (uint32_t offset : {snr::reg::INFER_LATENCY_MAX, snr::reg::STATS_FREEZE, snr::reg::TRAIN_LOOP, snr::reg::INFER_LOOP})
+  for (uint32_t offset : {SNR_REG_INFER_LATENCY_MAX, SNR_REG_STATS_FREEZE, SNR_REG_TRAIN_LOOP, SNR_REG_INFER_LOOP})
     h.expect_eq(h.reg_read(offset), 0, "reset value of " + hex32(offset));
-  for (uint32_t offset : {snr::reg::TRAIN_CTX, snr::reg::INFER_CTX})
-    h.expect_eq(h.reg_read(offset), snr::kNoOpIndex, "reset value of " + hex32(offset));
-  h.expect_eq(h.reg_read(snr::reg::VERSION), snr::kVersionValue, "VERSION after reset");
-  const AxilAccess first = h.env.access(false, SNR_REG_STAT_LO(snr::STAT_CYCLES));
+  for (uint32_t offset : {SNR_REG_TRAIN_CTX, SNR_REG_INFER_CTX})
+    h.expect_eq(h.reg_read(offset), SNR_CTX_OP_NONE, "reset value of " + hex32(offset));
+  h.expect_eq(h.reg_read(SNR_REG_VERSION), SNR_VERSION_VALUE, "VERSION after reset");
+  const AxilAccess first = h.env.access(false, SNR_REG_STAT_LO(SNR_STAT_CYCLES));
   h.env.step(h.rng() % 100);
-  const AxilAccess second = h.env.access(false, SNR_REG_STAT_LO(snr::STAT_CYCLES));
+  const AxilAccess second = h.env.access(false, SNR_REG_STAT_LO(SNR_STAT_CYCLES));
   h.expect_eq(second.data - first.data, second.response_cycle - first.response_cycle, "CYCLES counts after reset");
   h.finish();
 }
