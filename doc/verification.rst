@@ -518,6 +518,16 @@ A high word is latched by the low-word read, but no counter in a test
 reaches 2^32, so every high word reads 0 and the latch is checked only for
 reading 0 before any low read and after a clear.
 
+``make -C dv/tb run`` on the small build passed all 61 of its tests with
+``stats_counters`` and ``stats_reset`` among them, and both tests also
+passed at seeds 2 to 12, run one at a time with the testbench binary. They
+are registered for the small build only, and the large build's testbench
+was not built for them. In those runs the GEMM group's scratchpad waits
+reached about 3,200 cycles, while the vector, optimizer and DMA groups
+stayed at 0 and the op fetch at 0 or 1, because on the small build only
+the stager and the array request at a full line a cycle. Those four
+counters are compared exactly but are barely exercised.
+
 Random programs
 ~~~~~~~~~~~~~~~
 
