@@ -309,7 +309,8 @@ Program StatsTest::train_all_units() {
   return p;
 }
 
-// A GRAD scale that saturates, so the COMMIT discards the step.
+// A GRAD scale that saturates, so the COMMIT discards the step. The COMMIT
+// is reached through a LOOP, so the job ends with loop counter 1 busy.
 Program StatsTest::train_discard() {
   const uint32_t in = layout_.train_data, out = in + 64;
   h_.mem_load(kScratch0 + kDiscardData, random_elems(h_.rng, 16 * 32, SNR_FMT_INT16, 20000, 30000));
@@ -324,6 +325,7 @@ Program StatsTest::train_discard() {
   scale.c0 = static_cast<int32_t>(q16(4.0));
   p.vec(SNR_WAIT_DMA, scale, SNR_OPF_GRAD);
   p.store(SNR_WAIT_VEC, kEntryOut, kDiscardData, 64, 64, 16, out, 1);
+  p.loop(1, 4, 3);
   p.commit();
   return p;
 }
@@ -507,10 +509,25 @@ void StatsTest::run() {
   wait_all(400000);
   h_.model.run_all();
   h_.expect_outcome(t3, SNR_OUTCOME_DISCARDED, SNR_ERR_NONE, "saturating step");
+  check_context("after the discarded step");
+  h_.expect_eq(h_.reg_read(SNR_REG_TRAIN_CTX), 4u | SNR_CTX_LOOP_BUSY(1), "TRAIN_CTX after a COMMIT inside a loop");
 
   const uint64_t held = kScratch1 + kAbortData;
   h_.env.mem.hold_b(held, held + 256);
+  h_.env.mem.add_delay(kTrainImage, kTrainImage + 64 * SNR_LINE_BYTES, 800, 0);
   const uint64_t t4 = submit(SNR_CLASS_TRAIN, train_abort());
+  const uint64_t rung = h_.env.cycle();
+  h_.env.wait_until(
+      [&] {
+        for (const auto& ar : h_.env.mem.ar_log())
+          if (ar.cycle >= rung && ar.addr >= kTrainImage && ar.addr < kTrainImage + 64 * SNR_LINE_BYTES) return true;
+        return false;
+      },
+      20000, "the slow preload");
+  h_.env.step(20);
+  h_.expect_eq(h_.reg_read(SNR_REG_TRAIN_CTX), SNR_CTX_OP_NONE, "TRAIN_CTX during the preload");
+  h_.expect_eq(h_.reg_read(SNR_REG_TRAIN_LOOP), 0, "TRAIN_LOOP during the preload");
+  h_.env.mem.clear_delays();
   h_.env.wait_until([&] { return h_.env.mem.b_held(); }, 400000, "the held store response");
   h_.env.step(200);
   h_.reg_write(SNR_REG_ABORT, 1);
