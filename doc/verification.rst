@@ -422,7 +422,8 @@ Test plan
        eligible cycle and its first data burst, two inference jobs queued
        on one doorbell, and the unlisted statistics offsets.
      - clear while frozen, inference job with no data burst, queued
-       inference job, context registers while training is preempted
+       inference job, context registers while training is preempted,
+       during a preload and after a COMMIT inside a loop
    * - ``stats_reset``
      - small
      - Reset while a looping GEMM runs, the counters are frozen and an
