@@ -197,6 +197,11 @@ Properties
   class is open on any unit in its wait mask, and its unit is idle. A
   training op leaves the head only when no stopped training op waits to be
   sent again. Both classes never issue in one cycle.
+* ``seq_unit_busy[c][u]``, the input of the ``BUSY_c_u`` counter, is high
+  exactly from the cycle after an op handshake of class c on unit u to the
+  cycle of its response, both seen at the op port. Every presented op
+  carries the class of its slot, and a slot's training op register always
+  holds a training op, which the induction needs.
 
 ``snr_cp``:
 

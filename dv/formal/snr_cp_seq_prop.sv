@@ -175,6 +175,8 @@ module snr_cp_seq_prop
 
     always_comb begin
       if (rst_n) begin
+        assert (op[u].cls == slot_cls[u]);
+        assert (u_dut.g_slot[u].train_op_q.cls == CLS_TRAIN);
         for (int c = 0; c < 2; c++) begin
           assert (unit_busy[c][u] == (taken_q && (taken_cls_q == job_class_e'(c))));
         end
