@@ -180,8 +180,9 @@ live and can be read at any time, also while a job runs.
 An op issues when it leaves the program in order: a unit op when it is
 handed to its unit, a LOOP when it executes, END and COMMIT when the job
 takes them, and an op refused by the command processor when it fails. A
-stopped op that is sent again after a preemption does not issue again. The
-op index field then reads as follows.
+stopped op that is sent again after a preemption does not issue again. An
+op can still issue in the write cycle of ``ABORT``, and none issues after
+it. The op index field then reads as follows.
 
 ===================================  =============================================
 job state                            op index
@@ -193,8 +194,9 @@ running, held or preempted           the next op to issue: 0 at first, then the
                                      target of a LOOP that jumps
 stopping or ended after an op error  the index of the failing op, as in the
                                      status word
-stopping or ended after an abort     the next op to issue when the abort took
-                                     effect, or 0xFFFF if the program never ran
+stopping or ended after an abort     the next op to issue after the write cycle
+                                     of ``ABORT``, or 0xFFFF if the program
+                                     never ran
 ended at END or COMMIT               the index of the END or COMMIT, also when a
                                      class flag then ends the job in error
 ended by a failed fetch or preload   0xFFFF
