@@ -301,7 +301,8 @@ busy (from its descriptor fetch to its head advance):
 
 * For a tail write to an empty ring while no inference job is busy, E is
   the cycle in which the tail write's ``BVALID`` rises, the cycle after its
-  write cycle.
+  write cycle. When no earlier write response is waiting, that is two
+  cycles after the later of its AW and W handshakes.
 * For a job queued behind another inference job, E is the cycle after the
   head advance of that job. The head advances two cycles after the B
   handshake of the status write, or later while the DMA's scratchpad write
