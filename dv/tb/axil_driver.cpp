@@ -100,7 +100,10 @@ void AxilDriver::clock(const AxilRsp& rsp, bool rst_n) {
         addr_done_ = true;
         current_.accept_cycle = cycle_;
       }
-      if (out_.wvalid && rsp.wready) data_done_ = true;
+      if (out_.wvalid && rsp.wready) {
+        data_done_ = true;
+        current_.data_cycle = cycle_;
+      }
       if (out_.bready && rsp.bvalid && write_open) {
         current_.resp = rsp.bresp;
         current_.done_cycle = cycle_;

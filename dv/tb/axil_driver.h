@@ -39,6 +39,7 @@ struct AxilAccess {
   uint32_t resp = 0;
   uint64_t issue_cycle = 0;  // first cycle with a valid high
   uint64_t accept_cycle = 0;  // cycle of the address (and data) handshake
+  uint64_t data_cycle = 0;  // cycle of the W handshake of a write
   uint64_t response_cycle = 0;  // first cycle with BVALID or RVALID high
   uint64_t done_cycle = 0;
 };

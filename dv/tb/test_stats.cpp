@@ -31,8 +31,11 @@ struct Access {
   uint64_t cycle;  // read or write cycle, the cycle before the response valid rises
 };
 
+// One access at a time, so the read cycle follows the AR handshake and the
+// write cycle the later of the AW and W handshakes.
 Access read_reg(Harness& h, uint32_t offset) {
   const AxilAccess done = h.env.access(false, offset);
+  h.expect_eq(done.response_cycle, done.accept_cycle + 2, "RVALID rise of a read of " + hex32(offset));
   return {done.data, done.resp, done.response_cycle - 1};
 }
 
@@ -40,6 +43,8 @@ Access write_reg(Harness& h, uint32_t offset, uint32_t value) {
   const AxilAccess done = h.env.access(true, offset, value);
   const snr::RegResp want = h.model.reg_write(offset, value);
   h.expect_eq(done.resp, want.slverr ? kRespSlvErr : kRespOkay, "BRESP of a write to " + hex32(offset));
+  h.expect_eq(done.response_cycle, std::max(done.accept_cycle, done.data_cycle) + 2,
+              "BVALID rise of a write to " + hex32(offset));
   return {0, done.resp, done.response_cycle - 1};
 }
 
