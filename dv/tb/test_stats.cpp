@@ -243,7 +243,7 @@ Program StatsTest::train_loop_gemm() {
   return p;
 }
 
-// GEMM, vector, optimizer and a load at once on independent lines. The
+// GEMM, vector, optimizer, a load and a store at once on independent lines. The
 // GEMM rereads one row of each operand (pitch 0) for four long tiles, a
 // loop of small vector ops keeps the op fetch reading meanwhile, and a
 // vector add of wide rows follows.
@@ -295,6 +295,7 @@ Program StatsTest::train_all_units() {
   acc.r[1] = ref(accum, 1, SNR_FMT_INT32, 16);
   p.opt(SNR_WAIT_DMA, acc);
   p.load(0, kEntryIn, extra_src, 256, 256, 64, extra, 4);
+  p.store(SNR_WAIT_DMA, kEntryOut, kBusyData + 0x4000, 256, 256, 64, extra, 4);
   VecArgs add;
   add.fn = SNR_VEC_ADD;
   add.rows = 1;
