@@ -420,7 +420,8 @@ Test plan
        the model or the independent count, frozen twice and live. Then a
        clear while frozen, a clear and a freeze between an inference job's
        eligible cycle and its first data burst, two inference jobs queued
-       on one doorbell, and the unlisted statistics offsets.
+       on one doorbell, a training job that starts under an inference job
+       (no preemption), and the unlisted statistics offsets.
      - clear while frozen, inference job with no data burst, queued
        inference job, context registers while training is preempted,
        during a preload and after a COMMIT inside a loop

@@ -670,9 +670,32 @@ void StatsTest::run() {
     std::printf("  %s: first data burst %llu cycles after it became eligible\n", latency_[j].name.c_str(),
                 static_cast<unsigned long long>(latency_[j].first_data - latency_[j].eligible));
   }
+
+  // A TRAINING JOB THAT STARTS UNDER AN INFERENCE JOB IS NO PREEMPTION
+  const uint64_t i7 = infer_job("inference job with a training job behind it", 7, true);
+  const uint64_t slot7 = kScratch0 + kInferData + kInferSlot * 7;
+  h_.env.wait_until([&] { return probe_.first_burst(latency_.back().eligible, slot7, slot7 + kInferSlot) != 0; }, 200000,
+                    "the slow inference load");
+  Program late;
+  late.load(0, kEntryIn, kAbortData, 256, 256, 1, layout_.train_data, 4);
+  late.end();
+  const uint64_t t6 = submit(SNR_CLASS_TRAIN, late);
+  const uint32_t both = SNR_STATE_TRAIN_ACTIVE | SNR_STATE_INFER_ACTIVE;
+  h_.env.wait_until([&] { return (h_.reg_read(SNR_REG_STATE) & both) == both; }, 4000, "both jobs active");
+  wait_all(400000);
+  h_.env.mem.clear_delays();
+  h_.model.start_job(snr::CLS_INFER);
+  h_.model.start_job(snr::CLS_TRAIN);
+  h_.model.run_job(snr::CLS_INFER);
+  h_.model.run_job(snr::CLS_TRAIN);
+  h_.expect_status(i7, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "inference job ahead of a training job");
+  h_.expect_status(t6, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "training job started under inference");
+  latency_.back().first_data = probe_.first_burst(latency_.back().eligible, slot7, slot7 + kInferSlot);
+  h_.expect_eq(model_value(SNR_STAT_PREEMPTIONS), 0, "model preemptions since the last clear");
+
   c.freeze(write_reg(h_, SNR_REG_STATS_FREEZE, 1).cycle, true);
   have_frozen_ = false;
-  check_counters("frozen after two queued jobs", true);
+  check_counters("frozen after two queued jobs and a training job under inference", true);
   check_context("at the end");
 
   // OFFSETS, THEN COUNTING AGAIN
