@@ -462,7 +462,10 @@ response, and checks the AXI rules again. The scratchpad model answers a
 read ``SPAD_RD_LAT`` cycles after its grant, a value it reads from the
 design's package, plus an extra delay that one test sets, and applies
 random backpressure on both ports. Expected results come from an independent model of the DMA
-and table rules in the testbench (``ref_dma.cpp``).
+and table rules in the testbench (``ref_dma.cpp``). In every cycle the
+bench also checks the statistics outputs against the handshakes it sees,
+with each burst attributed by address to a control request or to the op
+and its class.
 
 =================  ======================================================================
 test               what it runs

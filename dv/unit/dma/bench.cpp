@@ -106,6 +106,10 @@ void Bench::sample_monitors() {
   Vtb_dma_top& t = *top;
   if (!rst_n_) return;
 
+  // Statistics outputs expected from this cycle's handshakes
+  bool want_ld_beat = false, want_st_beat = false;
+  unsigned want_data_burst = 0;
+
   // AR, attributed by address to the open control request or the op
   const bool ar_new = t.m_axi_arvalid && !ar_held_;
   if (ar_new && !first_ar_seen_ && !ctl_read_addr(t.m_axi_araddr) && op_accept_cycle_ != 0) {
@@ -126,6 +130,7 @@ void Bench::sample_monitors() {
       data_ar.push_back({t.m_axi_araddr, beats});
       data_r_beats_open += beats;
       ++data_bursts_since_op;
+      want_data_burst |= 1u << run_cls_;
     }
     ar_order_.push_back({!is_ctl, beats, is_ctl ? ctl_.cls : op_cls_});
   }
@@ -136,6 +141,7 @@ void Bench::sample_monitors() {
     if (ar_order_.front().data) {
       ++data_beats_;
       --data_r_beats_open;
+      want_ld_beat = true;
     }
     if (t.m_axi_rlast) ar_order_.pop_front();
   }
@@ -150,9 +156,11 @@ void Bench::sample_monitors() {
     if (!status) data_aw.push_back({t.m_axi_awaddr, (t.m_axi_awlen & 0xFFu) + 1});
     if (!status && ctl_accepted_ && !ctl_aw_seen) ++data_aw_after_ctl;
     if (status) ctl_aw_seen = true;
+    aw_run_cls_ = run_cls_;
   }
   if (t.m_axi_awvalid && t.m_axi_awready && !ctl_write_addr(t.m_axi_awaddr, t.m_axi_awlen & 0xFF)) {
     ++data_bursts_since_op;
+    want_data_burst |= 1u << aw_run_cls_;
   }
   aw_held_ = t.m_axi_awvalid && !t.m_axi_awready;
 
@@ -170,6 +178,7 @@ void Bench::sample_monitors() {
     for (auto& burst : aw_order_) {
       if (burst.beats > 0) {
         if (burst.data) ++data_beats_;
+        want_st_beat = burst.data;
         --burst.beats;
         placed = true;
         break;
@@ -184,7 +193,18 @@ void Bench::sample_monitors() {
     aw_order_.pop_front();
   }
 
-  if (t.beat) ++beat_pulses_;
+  EXPECT(t.ld_beat == want_ld_beat, "load beat pulse %u, expected %u at cycle %llu", unsigned{t.ld_beat},
+         unsigned{want_ld_beat}, static_cast<unsigned long long>(cycle));
+  EXPECT(t.st_beat == want_st_beat, "store beat pulse %u, expected %u at cycle %llu", unsigned{t.st_beat},
+         unsigned{want_st_beat}, static_cast<unsigned long long>(cycle));
+  EXPECT(t.data_burst == want_data_burst, "data burst pulses %u, expected %u at cycle %llu", unsigned{t.data_burst},
+         want_data_burst, static_cast<unsigned long long>(cycle));
+  if (t.ld_beat) ++beat_pulses_;
+  if (t.st_beat) ++beat_pulses_;
+
+  // A new op sends nothing in the cycle it is taken, and the op before it
+  // has presented every burst by then.
+  if (t.op_valid && t.op_ready) run_cls_ = t.op_cls;
 }
 
 void Bench::tick(unsigned cycles) {

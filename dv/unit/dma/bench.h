@@ -183,6 +183,8 @@ class Bench {
   bool op_behind_ = false;
   bool first_ar_seen_ = true;
   uint8_t op_cls_ = TRAIN;
+  uint8_t run_cls_ = TRAIN;  // class of the op taken last, which owns every burst it sends
+  uint8_t aw_run_cls_ = TRAIN;  // run_cls_ when the AW on the bus was presented
   StopPlan plan_{};
   uint64_t op_accept_cycle_ = 0;
   bool ctl_open_ = false;

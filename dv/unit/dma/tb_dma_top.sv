@@ -119,8 +119,10 @@ module tb_dma_top
     output logic [  LINE_BITS-1:0] spad_w_data,
     output logic [            7:0] spad_rd_lat,
 
-    output logic busy,
-    output logic beat
+    output logic       busy,
+    output logic       ld_beat,
+    output logic       st_beat,
+    output logic [1:0] data_burst
 );
 
   unit_op_t                  cp_dma_op;
@@ -296,7 +298,9 @@ module tb_dma_top
       .spad_dma_w_req_ready(spad_w_ready),
       .dma_spad_w_req      (dma_spad_w_req),
       .dma_cp_busy         (busy),
-      .dma_cp_beat         (beat)
+      .dma_cp_ld_beat      (ld_beat),
+      .dma_cp_st_beat      (st_beat),
+      .dma_cp_data_burst   (data_burst)
   );
 
   // Read requests carry no mask or data, and context and saturation are always zero.
