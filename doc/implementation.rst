@@ -528,6 +528,15 @@ since. Their times were not kept run by run, but the tiny ones took 7 to 15
 minutes each. The rows below them ran on the tree of this release with two
 or three cores (``SYN_CORES``).
 
+The rows of ``snr_cp_stats``, ``snr_cp_regs`` and ``snr_cp_ctx`` are from
+before the statistics set of the interface specification. Since then ``snr_cp_stats`` holds 24 live 64-bit counters
+instead of 11 (about 1,640 flops instead of 700), ``snr_cp_regs`` 24 high-word
+latches instead of 11, and ``snr_cp_ctx`` the op index of its class. The
+changed modules have not been synthesized or laid out again. Scaled from
+the recorded runs, which is an estimate and not a measurement,
+``snr_cp_stats`` comes to about 13,000 cells and ``snr_cp_regs`` to about
+14,000, both below the 20,000 cells of a layout run.
+
 Runs that were started and did not finish:
 
 * ``small.snr_dma_rd`` was killed by the kernel for memory in detailed
