@@ -654,8 +654,9 @@ versioned entry. The next training job may already be writing the shadows
 by then, so a shadow is compared when a later commit makes it the committed
 region, and at the end. At the end of the scenario every memory page either
 side wrote is compared, then the registers, the non-timing statistics
-counters (``TILES``, ``COMMITS``, ``DISCARDS``, ``BYTES_LOADED`` and
-``BYTES_STORED``) and ``irq``. The bound assertions are on throughout.
+counters (``TILES``, ``COMMITS``, ``DISCARDS``, ``JOBS_TRAIN``,
+``JOBS_INFER``, ``BYTES_LOADED``, ``BYTES_STORED`` and the inference
+optimizer's ``BUSY_1_3``, which is always 0) and ``irq``. The bound assertions are on throughout.
 
 A job that ends aborted or in error is checked against the bounds that the
 specification gives for a stopped job, and the model then takes the
@@ -688,7 +689,7 @@ each.
   ``STEP_FLAGS`` bits are those of the last status word of each class.
 * The ``TILES``, ``BYTES_LOADED`` and ``BYTES_STORED`` counters get a
   range, from nothing to the full run's count for each stopped job. The
-  commit and discard counters stay exact.
+  commit, discard and job counters stay exact.
 * ``ERR_INFO`` must hold one of the errors that can have been taken last.
   Each error is taken between its error response on the bus and the moment
   its status word is seen, so the candidates are the errors whose window
