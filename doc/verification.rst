@@ -409,6 +409,30 @@ Test plan
        preload landing while an inference job stores twelve 4 KB rows.
        Memory and registers must match the model.
      - bank conflicts of the port pairs that whole programs seldom reach
+   * - ``stats_counters``
+     - small
+     - Jobs of both classes with GEMM, vector, optimizer, loads and stores
+       under random latency and backpressure: two preemptions of a looping
+       GEMM with a slow load beside it, every unit busy at once, a commit,
+       a discard, an abort with a store response held, an inference error
+       inside a loop body and a failed descriptor fetch. Every counter,
+       ``INFER_LATENCY_MAX``, the context registers and ``VERSION`` against
+       the model or the independent count, frozen twice and live. Then a
+       clear while frozen, a clear and a freeze between an inference job's
+       eligible cycle and its first data burst, two inference jobs queued
+       on one doorbell, a training job that starts under an inference job
+       (no preemption), and the unlisted statistics offsets.
+     - clear while frozen, inference job with no data burst, queued
+       inference job, context registers while training is preempted,
+       during a preload and after a COMMIT inside a loop
+   * - ``stats_reset``
+     - small
+     - Reset while a looping GEMM runs, the counters are frozen and an
+       abort is pending. A read of ``CYCLES`` whose valid rises with the
+       release must return exactly the cycles from cycle 0, every other
+       counter, the latency, freeze and context registers read their reset
+       values, and ``CYCLES`` counts again.
+     - reset of the statistics in mid-job, read in the first cycle
 
 Every top-level build also carries the array's enable checkers
 (``snr_array_chk``, ``snr_pe_chk``, ``snr_requant_chk``, and the ring and
@@ -449,8 +473,65 @@ With it, ``make coverage`` hits all 51.
 runs one op at a time and holds an op's answer until its writes have left
 their slice.
 
+Statistics and context registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model predicts the counters that follow from the programs alone:
+``TILES``, ``COMMITS``, ``DISCARDS``, ``JOBS_TRAIN``, ``JOBS_INFER``,
+``BYTES_LOADED`` and ``BYTES_STORED`` (16 bytes for every beat of a row,
+which is exact because addresses are 16-byte aligned), and
+``PREEMPTIONS`` where the test tells the model the order in which the jobs
+started. It also gives ``VERSION``, and the context registers at job ends
+and at points where a test holds a job still. The harness compares the
+program-level counters with the model at the end of every test.
+
+The cycle-level counters have an independent count in the testbench
+(``stats_probe``). It keeps one record per cycle and counts any window, so
+a test can follow the register timing of the specification: a value read
+in read cycle R holds the counted events up to cycle R - 2, a clear or a
+freeze applies from its write cycle, and read and write cycles are taken
+from the cycle in which ``RVALID`` or ``BVALID`` rises.
+
+* ``CYCLES``, ``AXI_RD_WAIT`` and ``AXI_WR_WAIT`` come from the AXI4 pins
+  as the memory model drives and samples them. The probe tracks open
+  bursts itself.
+* ``BYTES_LOADED`` and ``BYTES_STORED`` are counted from the R and W
+  handshakes of data bursts and must also equal the model. A burst is a
+  control burst when it touches a ring or the program images, and a data
+  burst otherwise, so a test keeps its data away from those ranges.
+* ``SPAD_WAIT_*`` and ``BUSY_c_u`` come from ``snr_stats_mon``, a monitor
+  in ``dv/tb`` that the top-level build binds into ``snr_npu_top``. It sees
+  only the signals between the units: the scratchpad request valid and
+  ready of every port, and the op handshake, the class and the answer after
+  the write fence of every unit. It keeps a queue of the classes of the ops
+  each unit holds and reports one event word a cycle through DPI. It never
+  reads a counter or any state inside a unit.
+* ``INFER_LATENCY_MAX`` is the largest first-data latency of the
+  inference jobs whose first data burst was counted. Each job of the test
+  is rung on an idle inference class and reads its own address range, so
+  its eligible cycle is the ``BVALID`` rise of its tail write and its first
+  data burst is found by address.
+
+``MAC_ACTIVE`` is not fixed per op by the specification. The test checks it
+against bounds from the GEMM shapes: at most ``ARRAY`` rows and at least
+the tile's own rows for each K-step of each tile.
+
+A high word is latched by the low-word read, but no counter in a test
+reaches 2^32, so every high word reads 0 and the latch is checked only for
+reading 0 before any low read and after a clear.
+
+``make -C dv/tb run`` on the small build passed all 61 of its tests with
+``stats_counters`` and ``stats_reset`` among them, and both tests also
+passed at seeds 2 to 12, run one at a time with the testbench binary. They
+are registered for the small build only, and the large build's testbench
+was not built for them. In those runs the GEMM group's scratchpad waits
+reached about 3,200 cycles, while the vector, optimizer and DMA groups
+stayed at 0 and the op fetch at 0 or 1, because on the small build only
+the stager and the array request at a full line a cycle. Those four
+counters are compared exactly but are barely exercised.
+
 Random programs
----------------
+~~~~~~~~~~~~~~~
 
 The directed tests build one scenario each. The random tests
 (``dv/tb/rand_program.*``, ``dv/tb/test_random.cpp``) run generated programs
@@ -573,7 +654,9 @@ versioned entry. The next training job may already be writing the shadows
 by then, so a shadow is compared when a later commit makes it the committed
 region, and at the end. At the end of the scenario every memory page either
 side wrote is compared, then the registers, the non-timing statistics
-counters and ``irq``. The bound assertions are on throughout.
+counters (``TILES``, ``COMMITS``, ``DISCARDS``, ``JOBS_TRAIN``,
+``JOBS_INFER``, ``BYTES_LOADED``, ``BYTES_STORED`` and the inference
+optimizer's ``BUSY_1_3``, which is always 0) and ``irq``. The bound assertions are on throughout.
 
 A job that ends aborted or in error is checked against the bounds that the
 specification gives for a stopped job, and the model then takes the
@@ -604,9 +687,9 @@ each.
 * ``LOSS`` and ``NORM`` must not exceed the full run's values, and the
   norm saturation flag may be set only if the full run sets it. The other
   ``STEP_FLAGS`` bits are those of the last status word of each class.
-* The tile and DMA byte counters get a range, from nothing to the full
-  run's count for each stopped job. The commit and discard counters stay
-  exact.
+* The ``TILES``, ``BYTES_LOADED`` and ``BYTES_STORED`` counters get a
+  range, from nothing to the full run's count for each stopped job. The
+  commit, discard and job counters stay exact.
 * ``ERR_INFO`` must hold one of the errors that can have been taken last.
   Each error is taken between its error response on the bus and the moment
   its status word is seen, so the candidates are the errors whose window
@@ -858,7 +941,10 @@ Measured results
 
 One ``make -C dv/tb perf`` run of the large build at seed 1 gave the
 figures below. Cycles of the op are the GEMM busy cycles from the
-statistics.
+statistics. That run counted the GEMM's own busy signal. The perf tests now
+read the ``BUSY`` counters of the command processor, which also count the
+cycles until the answer leaves the write fence, and ``make perf`` has not
+been run with them.
 
 =================================  ==============  ==============  ===========
 GEMM 512 x 512 x 512               cycles of op    MAC-active      utilization

@@ -86,6 +86,7 @@ void Harness::reset(unsigned cycles) {
 void Harness::reg_write(uint32_t offset, uint32_t value, uint32_t strb) {
   const AxilAccess done = env.access(true, offset, value, strb);
   last_write_cycle_ = done.accept_cycle;
+  last_write_response_ = done.response_cycle;
   const snr::RegResp want = model.reg_write(offset, value, static_cast<uint8_t>(strb));
   const unsigned want_resp = want.slverr ? kRespSlvErr : kRespOkay;
   if (done.resp != want_resp) {
@@ -103,6 +104,10 @@ uint64_t Harness::reg_read64(uint32_t lo_offset) {
 }
 
 uint64_t Harness::stat(unsigned index) { return reg_read64(SNR_REG_STAT_LO(index)); }
+
+uint64_t Harness::unit_busy(unsigned unit) {
+  return stat(SNR_STAT_BUSY(SNR_CLASS_TRAIN, unit)) + stat(SNR_STAT_BUSY(SNR_CLASS_INFER, unit));
+}
 
 void Harness::mem_load(uint64_t addr, const void* data, size_t len) {
   env.mem.write(addr, data, len);

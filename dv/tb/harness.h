@@ -50,8 +50,12 @@ class Harness {
   void reg_write(uint32_t offset, uint32_t value, uint32_t strb = 0xF);
   uint32_t reg_read(uint32_t offset);  // block only
   uint64_t last_write_cycle() const { return last_write_cycle_; }  // address handshake of the last reg_write
+  uint64_t last_write_response() const { return last_write_response_; }  // BVALID rise of the last reg_write
   uint64_t reg_read64(uint32_t lo_offset);
   uint64_t stat(unsigned index);
+  uint64_t unit_busy(unsigned unit);  // busy cycles of both classes
+  uint64_t dma_busy() { return unit_busy(SNR_UNIT_LOAD) + unit_busy(SNR_UNIT_STORE); }
+  uint64_t dma_bytes() { return stat(SNR_STAT_BYTES_LOADED) + stat(SNR_STAT_BYTES_STORED); }
   void mem_load(uint64_t addr, const void* data, size_t len);
   void mem_load(uint64_t addr, const std::vector<uint8_t>& bytes) { mem_load(addr, bytes.data(), bytes.size()); }
   unsigned tt_program(unsigned index, unsigned kind, uint64_t base0, uint64_t base1, uint32_t size);
@@ -97,6 +101,7 @@ class Harness {
   std::array<uint32_t, 2> posted_{};
   std::string name_;
   uint64_t last_write_cycle_ = 0;
+  uint64_t last_write_response_ = 0;
 };
 
 // Values for test data.
