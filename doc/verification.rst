@@ -879,12 +879,62 @@ at nine offsets around the commit flip      305 cycles at worst
 Of the nine doorbells around the flip, six jobs pinned the old version and
 three the new one, and each matched the model run in that order.
 
+RAM macro models
+----------------
+
+The RAM wrappers put every array over 4,096 bits on an ASAP7 macro when
+``SNR_ASAP7`` is defined, as it is in synthesis, and on flops otherwise.
+``MACROS=1`` builds the testbench with ``SNR_ASAP7`` over the project's
+macro models in ``dv/gate``, so the macro side of the wrappers runs at the
+top level as well. The build goes to its own folder
+(``BUILD_DIR/<build>-asap7``) and ``run`` takes only the tests in
+``MACRO_TESTS``. A name there that is not a test of the build's group
+fails the run. ``make test`` runs it on the small build beside the normal
+run.
+
+The small build uses two macro kinds, on these instances:
+
+=====================  ==============================================
+macro                  instances
+=====================  ==============================================
+``fakeram7_256x256``   the 16 scratchpad banks (two macros each), the
+                       exp and GELU tables of each vector lane, the
+                       reciprocal and rsqrt tables
+``fakeregfile_32x46``  the GEMM output skid (seven macros), the
+                       vector unit's read data queue (twelve macros)
+=====================  ==============================================
+
+No single test reads all of them. ``e2e_train_infer`` runs no softmax or
+GELU, so ``MACRO_TESTS`` adds ``vec_softmax`` and ``vec_gelu_mse``. We
+checked the choice on scratch copies of the tree built with
+``MACROS=1``, each with one group of instances reading wrong data:
+
+=================================  =====================  ==================
+instances changed                  read data              first test to fail
+=================================  =====================  ==================
+GEMM output skid (285 bits)        bit 0 flipped          ``e2e_train_infer``
+vector read data queue (512 bits)  bit 0 flipped          ``e2e_train_infer``
+tables of 64 bits                  bit 0 flipped          ``e2e_train_infer``
+exp tables                         every bit inverted     ``vec_softmax``
+GELU tables                        every bit inverted     ``vec_gelu_mse``
+=================================  =====================  ==================
+
+A flip of bit 0 alone in the GELU tables passed ``vec_gelu_mse``, because
+that bit of a knot value is shifted out before it reaches a result. The
+scratchpad banks were not changed on purpose, since every test reads
+through them.
+
+The macro build compiles its C++ without optimization, because its three
+tests run only about 15,000 cycles in all. It took 80 s to build on a busy
+machine, and the three tests run in a few seconds.
+
 Running
 -------
 
 .. code-block:: sh
 
    make -C dv/tb run BUILD=small BUILD_DIR=$PWD/build/tb
+   make -C dv/tb run BUILD=small MACROS=1 BUILD_DIR=$PWD/build/tb
    make -C dv/tb run BUILD=large BUILD_DIR=$PWD/build/tb
    make -C dv/tb perf BUILD_DIR=$PWD/build/tb
    make -C dv/tb selftest BUILD_DIR=$PWD/build/tb

@@ -16,13 +16,21 @@ if [ ${#benches[@]} -eq 0 ]; then
   exit 1
 fi
 
+# The top-level test on the ASAP7 macro models, in a build of its own.
+benches+=("dv/tb MACROS=1")
+
 run_one() {
-  local dir=$1 out_dir=$2
+  local dir=${1%% *} out_dir=$2
+  local args=()
+  read -ra args <<<"${1#"$dir"}"
   local name=${dir#dv/}
   name=${name//\//_}
+  if [ ${#args[@]} -gt 0 ]; then
+    name=${name}_$(printf '%s' "${args[*]%%=*}" | tr 'A-Z ' 'a-z_')
+  fi
   local log=$out_dir/$name.log
   local start=$SECONDS status=0
-  make --no-print-directory -C "$dir" run BUILD_DIR="$out_dir/$name" >"$log" 2>&1 || status=$?
+  make --no-print-directory -C "$dir" run BUILD_DIR="$out_dir/$name" "${args[@]}" >"$log" 2>&1 || status=$?
   local counts passed=0 failed=0
   counts=$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1 | grep -oE '[0-9]+ passed, [0-9]+ failed')
   if [ -n "$counts" ]; then
@@ -36,9 +44,9 @@ run_one() {
     failed=1
   fi
   if [ $status -eq 0 ]; then
-    echo "PASS $dir $passed passed, $failed failed ($((SECONDS - start)) s)"
+    echo "PASS $1 $passed passed, $failed failed ($((SECONDS - start)) s)"
   else
-    echo "FAIL $dir $passed passed, $failed failed ($((SECONDS - start)) s), log $log"
+    echo "FAIL $1 $passed passed, $failed failed ($((SECONDS - start)) s), log $log"
     tail -n 20 "$log" | sed 's/^/  | /'
   fi
 }
@@ -51,6 +59,6 @@ failed=0
 while read -r p f; do
   passed=$((passed + p))
   failed=$((failed + f))
-done < <(sed -nE 's/^(PASS|FAIL) [^ ]+ ([0-9]+) passed, ([0-9]+) failed.*/\2 \3/p' "$summary")
+done < <(sed -nE 's/^(PASS|FAIL) .* ([0-9]+) passed, ([0-9]+) failed.*/\2 \3/p' "$summary")
 echo "$passed passed, $failed failed"
 ! grep -q '^FAIL' "$summary"

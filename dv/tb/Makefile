@@ -11,8 +11,18 @@ CXX       ?= g++
 VERILATOR ?= verilator
 VERILATOR_SIM_FLAGS ?= --assert -Wall --x-assign unique --x-initial unique -O2 --build-jobs 2
 
+# MACROS=1 builds the ASAP7 side of the RAM wrappers (SNR_ASAP7) over the
+# project's macro models in dv/gate, in a folder of its own, and run takes
+# only MACRO_TESTS. The models carry a timescale and the RTL does not, which
+# is harmless here.
+MACROS       ?= 0
+MACRO_TESTS  ?= e2e_train_infer vec_softmax vec_gelu_mse
+MACRO_MODELS := $(if $(filter 1,$(MACROS)),$(wildcard $(SNR_ROOT)/dv/gate/fake*.v))
+MACRO_FLAGS  := $(if $(filter 1,$(MACROS)),+define+SNR_ASAP7 -Wno-TIMESCALEMOD $(MACRO_MODELS))
+MACRO_SUFFIX := $(if $(filter 1,$(MACROS)),-asap7)
+
 TB_DIR    := $(abspath .)
-OUT       := $(BUILD_DIR)/$(BUILD)
+OUT       := $(BUILD_DIR)/$(BUILD)$(MACRO_SUFFIX)
 BIN       := $(OUT)/obj/snr_tb
 FILELIST  := $(SNR_ROOT)/rtl/snr_npu_$(BUILD).f
 CHECKLIST := $(SNR_ROOT)/rtl/snr_npu_check.f
@@ -29,7 +39,11 @@ TB_HDRS    := $(wildcard $(TB_DIR)/*.h) $(SNR_ROOT)/sw/snr_npu_regs.h $(wildcard
               $(wildcard $(SNR_ROOT)/dv/step/*.h)
 RTL_SRCS   := $(wildcard $(SNR_ROOT)/rtl/*/*.sv) $(FILELIST) $(CHECKLIST)
 
-CFLAGS := -O2 -std=c++17 -I$(TB_DIR) -I$(SNR_ROOT)/sw -I$(SNR_ROOT)/dv/model -I$(SNR_ROOT)/dv/step \
+# The macro build runs one short test, so its C++ is compiled without
+# optimization, which more than halves its build time.
+CXX_OPT := $(if $(filter 1,$(MACROS)),-O0,-O2)
+
+CFLAGS := $(CXX_OPT) -std=c++17 -I$(TB_DIR) -I$(SNR_ROOT)/sw -I$(SNR_ROOT)/dv/model -I$(SNR_ROOT)/dv/step \
           -DSNR_TB_ARRAY=$(call param,ARRAY) -DSNR_TB_SPAD_BYTES=$(call param,SPAD_BYTES) \
           -DSNR_TB_VEC_LANES=$(call param,VEC_LANES)
 
@@ -40,19 +54,21 @@ RUN_ARGS = --seed $(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 build: $(BIN)
 
-$(BIN): $(TB_SRCS) $(MODEL_SRCS) $(STEP_SRCS) $(TB_HDRS) $(RTL_SRCS)
+$(BIN): $(TB_SRCS) $(MODEL_SRCS) $(STEP_SRCS) $(TB_HDRS) $(RTL_SRCS) $(MACRO_MODELS)
 	@mkdir -p $(OUT)
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -Wno-fatal \
-	  --top-module snr_npu_top -F $(FILELIST) -F $(CHECKLIST) $(TOP_EXTRA) \
+	  --top-module snr_npu_top -F $(FILELIST) -F $(CHECKLIST) $(TOP_EXTRA) $(MACRO_FLAGS) \
 	  -Mdir $(OUT)/obj -o snr_tb -CFLAGS "$(CFLAGS)" $(TB_SRCS) $(MODEL_SRCS) $(STEP_SRCS)
 
 list: $(BIN)
 	@$(BIN) --list $(BUILD)
 
 # GROUP RUN
-# $(1) is the test group. Tests run as separate processes, $(JOBS) at a time,
-# each with its own log under $(OUT). A testbench that does not build counts
-# as one failed test, and the last line is "N passed, N failed".
+# $(1) is the test group and $(2) names tests of it to run instead of all.
+# Tests run as separate processes, $(JOBS) at a time, each with its own log
+# under $(OUT). A testbench that does not build, and a named test that is
+# not in the group, count as one failed test. The last line is
+# "N passed, N failed".
 define run_group
 	@mkdir -p $(OUT)
 	@if ! $(MAKE) --no-print-directory build > $(OUT)/build.log 2>&1; then \
@@ -60,6 +76,14 @@ define run_group
 	fi; \
 	tests=$$($(BIN) --list $(1)); \
 	if [ -z "$$tests" ]; then echo "no tests in group $(1)"; echo "0 passed, 1 failed"; exit 1; fi; \
+	if [ -n "$(2)" ]; then \
+	  for t in $(2); do \
+	    if ! printf '%s\n' $$tests | grep -qx "$$t"; then \
+	      echo "FAIL $$t is not a test of group $(1)"; echo "0 passed, 1 failed"; exit 1; \
+	    fi; \
+	  done; \
+	  tests="$(2)"; \
+	fi; \
 	rm -f $(OUT)/*.verdict; \
 	printf '%s\n' $$tests | xargs -P $(JOBS) -I{} bash -c \
 	  'if timeout $(TEST_TIMEOUT) $(BIN) --test {} $(RUN_ARGS) > $(OUT)/{}.log 2>&1; then echo PASS > $(OUT)/{}.verdict; \
@@ -69,7 +93,7 @@ define run_group
 	  if [ "$$(cat $(OUT)/$$t.verdict 2>/dev/null)" = PASS ]; then pass=$$((pass + 1)); \
 	  else fail=$$((fail + 1)); echo "---- $$t"; head -n 60 $(OUT)/$$t.log; fi; \
 	done; \
-	if [ "$(1)" != perf ]; then \
+	if [ "$(1)" != perf ] && [ -z "$(2)" ]; then \
 	  if $(MAKE) --no-print-directory selftest > $(OUT)/selftest.log 2>&1; then pass=$$((pass + 1)); echo "PASS selftest"; \
 	  else fail=$$((fail + 1)); echo "FAIL selftest"; tail -n 20 $(OUT)/selftest.log; fi; \
 	fi; \
@@ -78,7 +102,7 @@ define run_group
 endef
 
 run:
-	$(call run_group,$(BUILD))
+	$(call run_group,$(BUILD),$(if $(filter 1,$(MACROS)),$(MACRO_TESTS)))
 
 perf:
 	$(MAKE) --no-print-directory run_perf BUILD=large
