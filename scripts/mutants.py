@@ -8,6 +8,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -17,6 +18,17 @@ FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "verdict"]
 PASSED = ("killed", "equivalent (eqy)", "waived")
 MAX_WAIVED = 2
 STEP_SECONDS = 1800  # wall clock per build, run or proof; running out is no kill
+
+# A row builds its bench from scratch for one run, so the C++ is compiled
+# through the coverage builds' launcher (-O1, and -O0 for the cold half)
+# instead of at the benches' own -O2, which takes several times longer.
+SIM_FLAGS = "--assert -Wall --x-assign unique --x-initial unique -O2 --build-jobs 2"
+COMPILER = os.path.join(ROOT, "dv", "coverage", "compile.sh")
+
+# Rows start longest first, so that no long row is left to run alone at the
+# end: the eqy proofs, then the benches that build twice or build largest.
+BENCH_ORDER = ["dv/unit/vec", "dv/unit/gemm", "dv/unit/cp", "dv/unit/dma", "dv/unit/spad",
+               "dv/unit/opt"]
 
 UNITS = {
     "spad": "rtl/spad",
@@ -236,19 +248,24 @@ def step(command, log, cwd=None):
            if name not in ("SNR_ROOT", "MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     log.write(f"$ {' '.join(command)}\n")
     log.flush()
+    start = time.monotonic()
     with subprocess.Popen(command, cwd=cwd, env=env, stdout=log, stderr=subprocess.STDOUT,
                           start_new_session=True) as process:
         try:
-            return process.wait(timeout=STEP_SECONDS)
+            status = process.wait(timeout=STEP_SECONDS)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return None
+            status = None
+    log.write(f"step took {time.monotonic() - start:.0f} s\n")
+    return status
 
 
 def unit_test(row, tree, log):
     test_dir = os.path.join(tree, row["test"])
-    make = ["make", "-C", test_dir, f"SNR_ROOT={tree}", f"BUILD_DIR={tree}/build/test"]
+    flags = os.environ.get("VERILATOR_SIM_FLAGS", SIM_FLAGS)
+    make = ["make", "-C", test_dir, f"SNR_ROOT={tree}", f"BUILD_DIR={tree}/build/test",
+            f"VERILATOR_SIM_FLAGS={flags} -MAKEFLAGS OBJCACHE={COMPILER}"]
     built = step(make + ["build"], log)
     if built is None:
         return "timed out"
@@ -291,6 +308,20 @@ def run_row(row, files, build):
     return verdict
 
 
+def start_order(row):
+    if row["test"].endswith(".eqy"):
+        return -1
+    if row["test"] in BENCH_ORDER:
+        return BENCH_ORDER.index(row["test"])
+    return len(BENCH_ORDER)
+
+
+def timed_row(row, files, build):
+    start = time.monotonic()
+    verdict = run_row(row, files, build)
+    return verdict, time.monotonic() - start
+
+
 def run(args):
     rows = read_table()
     unknown = set(args.units) - set(UNITS)
@@ -313,14 +344,17 @@ def run(args):
         if row in waived:
             print(f"mutant {row['id']:>3} {row['unit']:<5} {row['file']}:{row['line']}: "
                   f"{row['verdict']}", flush=True)
-    to_run = [row for row in selected if row not in waived]
+    to_run = sorted((row for row in selected if row not in waived), key=start_order)
+    started = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_row, row, files, args.build): row for row in to_run}
+        futures = {pool.submit(timed_row, row, files, args.build): row for row in to_run}
         for future in as_completed(futures):
             row = futures[future]
-            verdicts[row["id"]] = future.result()
+            verdicts[row["id"]], seconds = future.result()
             print(f"mutant {row['id']:>3} {row['unit']:<5} {row['file']}:{row['line']}: "
-                  f"{verdicts[row['id']]}", flush=True)
+                  f"{verdicts[row['id']]} ({seconds:.0f} s)", flush=True)
+    print(f"mutants: {len(to_run)} rows ran in {time.monotonic() - started:.0f} s "
+          f"with {args.jobs} at a time", flush=True)
 
     if args.record:
         for row in rows:

@@ -9,15 +9,25 @@ out_dir=$(realpath -m "${1:-build/test}")
 jobs=${2:-2}
 mkdir -p "$out_dir"
 
-mapfile -t benches < <(ls -d dv/model/Makefile dv/py/Makefile dv/step/Makefile dv/unit/*/Makefile dv/tb/Makefile 2>/dev/null | xargs -r -n1 dirname)
+# The top-level benches take longest to build, so they start first and the
+# short ones fill the other slots. The second top-level build runs its tests
+# on the ASAP7 macro models.
+benches=()
+for makefile in dv/tb/Makefile dv/unit/vec/Makefile dv/unit/gemm/Makefile dv/unit/cp/Makefile \
+  dv/model/Makefile dv/py/Makefile dv/step/Makefile dv/unit/*/Makefile; do
+  dir=$(dirname "$makefile")
+  if [ -f "$makefile" ] && [[ ! " ${benches[*]} " =~ " $dir " ]]; then
+    benches+=("$dir")
+  fi
+done
 if [ ${#benches[@]} -eq 0 ]; then
   echo "test: no testbench found under dv/unit or dv/tb"
   echo "0 passed, 1 failed"
   exit 1
 fi
-
-# The top-level test on the ASAP7 macro models, in a build of its own.
-benches+=("dv/tb MACROS=1")
+if [ "${benches[0]}" = dv/tb ]; then
+  benches=(dv/tb "dv/tb MACROS=1" "${benches[@]:1}")
+fi
 
 run_one() {
   local dir=${1%% *} out_dir=$2
