@@ -42,9 +42,9 @@ top_listed = $(shell grep -q 'snr_npu_top\.sv' rtl/snr_npu_$(1).f && echo yes)
 all: lint elab test
 
 # LINT
-LINT_TARGETS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+LINT_TARGETS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b)) lint-tvt-e16
 lint: $(LINT_TARGETS)
-	@echo "lint: Verilator -Wall and slang passed on builds: $(BUILDS)"
+	@echo "lint: Verilator -Wall and slang passed on builds: $(BUILDS), and the version table at 16 entries"
 
 lint-verilator-%: | $(BUILD_DIR)
 	@echo "lint: verilator $*"
@@ -57,12 +57,22 @@ lint-slang-%:
 	@echo "lint: slang $*"
 	$(SLANG_LINT) $(if $(call top_listed,$*),--top $(TOP)) -F rtl/snr_npu_$*.f -F $(CHECK_F)
 
+# The e16 layout runs take the version table below the package's entry
+# count, which no shipped build does, so it is linted and elaborated at that
+# size as well.
+TVT_E16_SRCS := rtl/common/snr_pkg.sv rtl/tvt/snr_tvt_scan.sv rtl/tvt/snr_tvt.sv
+
+lint-tvt-e16:
+	@echo "lint: version table at 16 entries"
+	$(VERILATOR_LINT) --top snr_tvt -GENTRIES=16 $(TVT_E16_SRCS) rtl/check/snr_tvt_chk.sv
+	$(SLANG_LINT) --top snr_tvt -G ENTRIES=16 $(TVT_E16_SRCS) rtl/check/snr_tvt_chk.sv
+
 # ELABORATION
 # Undriven nets are found before proc: read_slang ties every undriven bit to
 # x, and at that point no other x constant is left in the netlist, so each
 # one that setundef turns into an $anyseq cell is an undriven bit.
-elab: $(foreach b,$(BUILDS),elab-$(b))
-	@echo "elab: no latch, combinational loop, undriven or multiply driven net in builds: $(BUILDS)"
+elab: $(foreach b,$(BUILDS),elab-$(b)) elab-tvt-e16
+	@echo "elab: no latch, combinational loop, undriven or multiply driven net in builds: $(BUILDS), and the version table at 16 entries"
 
 elab_top = $(if $(call top_listed,$(1)),--top $(TOP))
 elab_script = \
@@ -79,6 +89,21 @@ elab-%: | $(BUILD_DIR)
 	@echo "elab: yosys $*"
 	$(YOSYS) -q -l $(BUILD_DIR)/elab_$*.log -p '$(call elab_script,$*)'
 	@echo "elab: $* checked hierarchy, undriven bits, latches, loops and multiple drivers"
+
+elab_tvt_e16_script = \
+  read_slang --no-proc $(TVT_E16_SRCS) --top snr_tvt -G ENTRIES=16; \
+  hierarchy -check -top snr_tvt; \
+  setundef -anyseq; \
+  tee -o $(BUILD_DIR)/elab_tvt_e16_undriven.txt select -list t:$$anyseq %co1; \
+  select -assert-none t:$$anyseq; \
+  proc; \
+  flatten; \
+  check -assert -nolatches
+
+elab-tvt-e16: | $(BUILD_DIR)
+	@echo "elab: yosys version table at 16 entries"
+	$(YOSYS) -q -l $(BUILD_DIR)/elab_tvt_e16.log -p '$(elab_tvt_e16_script)'
+	@echo "elab: version table at 16 entries checked hierarchy, undriven bits, latches, loops and multiple drivers"
 
 # TESTS
 test: | $(BUILD_DIR)
@@ -203,6 +228,8 @@ PNR_RUNS ?= \
   small.snr_cp_ctx \
   small.snr_cp_seq \
   small.snr_tvt_scan \
+  small.snr_tvt_scan.e16 \
+  small.snr_tvt.e16 \
   small.snr_dma_op \
   small.snr_dma_rd \
   small.snr_dma_wr \
@@ -248,7 +275,8 @@ PNR_RUNS ?= \
 # bits on seven register-file macros), and the slice run the write port's
 # slice, which holds the read port's fields as well. The vector unit does
 # not elaborate at one lane (snr_vec and snr_vec_red select lanes 1 and up),
-# so its reduced run takes two.
+# so its reduced run takes two. The e16 runs take the version table and its
+# overlap scan at 16 of the 64 entries.
 PARAMS.small.snr_gemm_skid  := DEPTH=32 WIDTH=285
 PARAMS.small.snr_spad_slice := WRITE=1
 PARAMS.small.snr_array.a2   := ARRAY=2
@@ -256,6 +284,8 @@ PARAMS.small.snr_stager.a2  := ARRAY=2
 PARAMS.small.snr_gemm.a2    := ARRAY=2
 PARAMS.small.snr_spad.s16k  := SPAD_BYTES=16384
 PARAMS.small.snr_vec.l2     := VEC_LANES=2
+PARAMS.small.snr_tvt_scan.e16 := ENTRIES=16
+PARAMS.small.snr_tvt.e16      := ENTRIES=16
 
 # FLOW.<run> sets flow variables for one run. The two reset flops are wider
 # than the core that 40% utilization gives nine cells, and the RAM macro
@@ -265,6 +295,7 @@ PARAMS.small.snr_vec.l2     := VEC_LANES=2
 FLOW.small.snr_reset_sync := CORE_UTILIZATION=5
 FLOW.small.snr_ram_sp     := CORE_UTILIZATION=20
 FLOW.small.snr_tvt_scan   := CORE_UTILIZATION=6
+FLOW.small.snr_tvt_scan.e16 := CORE_UTILIZATION=20
 FLOW.small.snr_spad_bank  := CORE_UTILIZATION=18
 FLOW.small.snr_cp_seq     := CORE_UTILIZATION=10
 FLOW.small.snr_cp_fetch   := CORE_UTILIZATION=4

@@ -103,7 +103,9 @@ of a whole training job. ``tvt.cover`` runs on a copy of the package with
 ``TT_ENTRIES`` set to 8, made in the work folder, because two table commands
 at 64 entries take more than 45 cycles. The proof itself runs at 64. The same
 small table serves ``tvt.small_bmc``, a bounded run to depth 20 that is used
-only for the planted faults below.
+only for the planted faults below. The table's own ``ENTRIES`` parameter is
+not used for this, because the wrapper's reference sizes itself from the
+package.
 
 Properties
 ----------

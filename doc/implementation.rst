@@ -386,6 +386,8 @@ run                            size                 modules inside
 ``small.snr_cp_ctx``           training class       ``snr_cp_ctx``, ``snr_fifo``
 ``small.snr_cp_seq``                                ``snr_cp_seq``
 ``small.snr_tvt_scan``                              ``snr_tvt_scan``
+``small.snr_tvt_scan.e16``     ENTRIES = 16         ``snr_tvt_scan``
+``small.snr_tvt.e16``          ENTRIES = 16         ``snr_tvt``, ``snr_tvt_scan``
 ``small.snr_dma_op``                                ``snr_dma_op``
 ``small.snr_dma_rd``                                ``snr_dma_rd``, ``snr_fifo``
 ``small.snr_dma_wr``                                ``snr_dma_wr``, ``snr_fifo``
@@ -436,6 +438,18 @@ run                            size                 modules inside
 ``small.snr_opt``                                   the whole optimizer
 ``small.snr_vec.l2``           VEC_LANES = 2        the whole vector unit
 =============================  ===================  =======================================
+
+The version table and its overlap scan take an entry count (``ENTRIES``).
+Every shipped build keeps the package's 64 entries, and only the two
+``.e16`` runs set 16 through ``PARAMS.<run>``. At 16 entries the scan has
+about a quarter of the cells and port bits of the 64-entry scan, so the
+whole table fits one leaf run instead of the hierarchical one. The scan's
+run sets 20% core utilization to leave edge for its pins, scaled from the
+6% of its 64-entry run. Neither ``.e16`` run has been synthesized or laid
+out yet. At 16 entries the table is checked only by ``make lint`` and
+``make elab``, which take it with its checker at that size as well. The
+tests, the formal proof and the mutants run it at 64 entries, and the
+proof's small tasks at 8 through a copy of the package.
 
 The top module ``snr_npu_top`` itself (about 2,700 cells of glue between the
 units) lies in no run. The parents at the end of the list are each over

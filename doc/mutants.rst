@@ -185,7 +185,7 @@ unit rows take longest, because its testbench builds and runs both builds.
    * - 3
      - tvt
      - control
-     - ``rtl/tvt/snr_tvt.sv:352``
+     - ``rtl/tvt/snr_tvt.sv:378``
      - ``if (prog_apply) begin``
      - ``if (!(prog_apply)) begin``
      - killed
@@ -213,7 +213,7 @@ unit rows take longest, because its testbench builds and runs both builds.
    * - 8
      - tvt
      - control
-     - ``rtl/tvt/snr_tvt.sv:304``
+     - ``rtl/tvt/snr_tvt.sv:330``
      - ``assign respond = (state_q == S_RESOLVE) || ((state_q == S_SCAN) && scan_done && !scan_prog_q);``
      - ``assign respond = (state_q != S_RESOLVE) || ((state_q == S_SCAN) && scan_done && !scan_prog_q);``
      - killed
@@ -234,7 +234,7 @@ unit rows take longest, because its testbench builds and runs both builds.
    * - 11
      - tvt
      - control
-     - ``rtl/tvt/snr_tvt_scan.sv:154``
+     - ``rtl/tvt/snr_tvt_scan.sv:156``
      - ``if (probe_en[p] && s2_use1_q[l] && probe_lo[p] < s2_hi1_q[l] && s2_lo1_q[l] < probe_hi[p]) begin``
      - ``if (probe_en[p] || s2_use1_q[l] && probe_lo[p] < s2_hi1_q[l] && s2_lo1_q[l] < probe_hi[p]) begin``
      - killed
@@ -255,7 +255,7 @@ unit rows take longest, because its testbench builds and runs both builds.
    * - 14
      - tvt
      - control
-     - ``rtl/tvt/snr_tvt_scan.sv:134``
+     - ``rtl/tvt/snr_tvt_scan.sv:136``
      - ``if (s1_valid_q) begin``
      - ``if (!(s1_valid_q)) begin``
      - killed
@@ -283,7 +283,7 @@ unit rows take longest, because its testbench builds and runs both builds.
    * - 19
      - tvt
      - data
-     - ``rtl/tvt/snr_tvt.sv:77``
+     - ``rtl/tvt/snr_tvt.sv:80``
      - ``assign prog_versioned = (prog_q.kind == TT_KIND_VERSIONED);``
      - ``assign prog_versioned = (prog_q.kind != TT_KIND_VERSIONED);``
      - killed
@@ -360,7 +360,7 @@ unit rows take longest, because its testbench builds and runs both builds.
    * - 34
      - tvt
      - control
-     - ``rtl/tvt/snr_tvt.sv:107``
+     - ``rtl/tvt/snr_tvt.sv:131``
      - ``assign tt_dma_req_ready = live_q && (state_q == S_IDLE) && !prog_pending_q;``
      - ``assign tt_dma_req_ready = live_q && (state_q != S_IDLE) && !prog_pending_q;``
      - killed

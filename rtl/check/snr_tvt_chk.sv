@@ -2,7 +2,9 @@
 module snr_tvt_chk
   import snr_pkg::*;
 #(
-    localparam int unsigned BASE_W = AXI_AW - 6
+    parameter  int unsigned ENTRIES = TT_ENTRIES,
+    localparam int unsigned IDX_W   = $clog2(ENTRIES),
+    localparam int unsigned BASE_W  = AXI_AW - 6
 ) (
     input logic    clk,
     input logic    rst_n,
@@ -18,16 +20,16 @@ module snr_tvt_chk
     input tt_rsp_t tt_dma_rsp,
 
     // TABLE STATE
-    input tt_kind_e [TT_ENTRIES-1:0]             kind_q,
-    input logic     [TT_ENTRIES-1:0][BASE_W-1:0] base0_q,
-    input logic     [TT_ENTRIES-1:0][BASE_W-1:0] base1_q,
-    input logic     [TT_ENTRIES-1:0]             committed_q,
-    input logic     [TT_ENTRIES-1:0]             dirty_q,
-    input logic     [TT_ENTRIES-1:0]             pin_q,
-    input logic                                  prog_pending_q,
-    input logic                                  prog_apply,
-    input logic                                  dirty_set,
-    input logic     [  TT_IDX_W-1:0]             prog_index
+    input tt_kind_e [ENTRIES-1:0]             kind_q,
+    input logic     [ENTRIES-1:0][BASE_W-1:0] base0_q,
+    input logic     [ENTRIES-1:0][BASE_W-1:0] base1_q,
+    input logic     [ENTRIES-1:0]             committed_q,
+    input logic     [ENTRIES-1:0]             dirty_q,
+    input logic     [ENTRIES-1:0]             pin_q,
+    input logic                               prog_pending_q,
+    input logic                               prog_apply,
+    input logic                               dirty_set,
+    input logic     [  IDX_W-1:0]             prog_index
 );
 
   default clocking cb @(posedge clk);
@@ -38,11 +40,11 @@ module snr_tvt_chk
   // verilator lint_on SYNCASYNCNET
 
   // PREVIOUS CYCLE
-  logic [TT_ENTRIES-1:0] committed_prev_q;
-  logic [TT_ENTRIES-1:0] dirty_prev_q;
-  logic                  commit_prev_q;
-  logic [TT_ENTRIES-1:0] apply_mask_prev_q;
-  logic                  started_q;
+  logic [ENTRIES-1:0] committed_prev_q;
+  logic [ENTRIES-1:0] dirty_prev_q;
+  logic               commit_prev_q;
+  logic [ENTRIES-1:0] apply_mask_prev_q;
+  logic               started_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,7 +57,7 @@ module snr_tvt_chk
       committed_prev_q  <= committed_q;
       dirty_prev_q      <= dirty_q;
       commit_prev_q     <= cp_tt_commit;
-      apply_mask_prev_q <= prog_apply ? (TT_ENTRIES'(1) << prog_index) : '0;
+      apply_mask_prev_q <= prog_apply ? (ENTRIES'(1) << prog_index) : '0;
       started_q         <= 1'b1;
     end
   end
@@ -75,7 +77,7 @@ module snr_tvt_chk
                    (committed_q & ~apply_mask_prev_q) ==
                    ((committed_prev_q ^ dirty_prev_q) & ~apply_mask_prev_q));
 
-  for (genvar e = 0; e < TT_ENTRIES; e++) begin : g_entry
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     a_dirty_versioned :
     assert property (dirty_q[e] |-> kind_q[e] == TT_KIND_VERSIONED);
   end
@@ -108,21 +110,21 @@ module snr_tvt_chk
   logic unused_req;
   assign unused_req = ^{dma_tt_req.offset, dma_tt_req.length};
 
+  logic [ IDX_W-1:0] req_entry;
   logic              resolved;
   logic              versioned;
   logic [AXI_AW-1:0] committed_base;
   logic [AXI_AW-1:0] pinned_base;
 
+  assign req_entry = req_q.entry[IDX_W-1:0];
   assign resolved = tt_dma_rsp_valid && tt_dma_rsp.err == ERR_NONE && !req_q.absolute;
-  assign versioned = kind_q[req_q.entry] == TT_KIND_VERSIONED;
-  assign committed_base = {
-    committed_q[req_q.entry] ? base1_q[req_q.entry] : base0_q[req_q.entry], 6'h0
-  };
-  assign pinned_base = {pin_q[req_q.entry] ? base1_q[req_q.entry] : base0_q[req_q.entry], 6'h0};
+  assign versioned = kind_q[req_entry] == TT_KIND_VERSIONED;
+  assign committed_base = {committed_q[req_entry] ? base1_q[req_entry] : base0_q[req_entry], 6'h0};
+  assign pinned_base = {pin_q[req_entry] ? base1_q[req_entry] : base0_q[req_entry], 6'h0};
 
   a_train_write_to_shadow :
   assert property (resolved && versioned && req_q.cls == CLS_TRAIN && req_q.write |->
-                   tt_dma_rsp.addr != committed_base && dirty_q[req_q.entry]);
+                   tt_dma_rsp.addr != committed_base && dirty_q[req_entry]);
   a_train_read_committed :
   assert property (resolved && versioned && req_q.cls == CLS_TRAIN && !req_q.write |->
                    tt_dma_rsp.addr == committed_base);
@@ -137,11 +139,13 @@ module snr_tvt_chk
   cover property (cp_tt_commit && dirty_q != '0);
   c_infer_pinned_old :
   cover property (resolved && versioned && req_q.cls == CLS_INFER &&
-                  pin_q[req_q.entry] != committed_q[req_q.entry]);
+                  pin_q[req_entry] != committed_q[req_entry]);
 
 endmodule
 
-bind snr_tvt snr_tvt_chk u_snr_tvt_chk (
+bind snr_tvt snr_tvt_chk #(
+    .ENTRIES(ENTRIES)
+) u_snr_tvt_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .cp_tt_prog_valid(cp_tt_prog_valid),
@@ -163,5 +167,5 @@ bind snr_tvt snr_tvt_chk u_snr_tvt_chk (
     .prog_pending_q  (prog_pending_q),
     .prog_apply      (prog_apply),
     .dirty_set       (dirty_set),
-    .prog_index      (prog_q.index)
+    .prog_index      (prog_entry)
 );

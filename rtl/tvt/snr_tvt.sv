@@ -1,7 +1,10 @@
 // Tensor version table: region pairs, committed and dirty bits, the inference pin and resolution.
 module snr_tvt
   import snr_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = TT_ENTRIES,  // fewer only for reduced layout runs
+    localparam int unsigned IDX_W = $clog2(ENTRIES)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -14,11 +17,11 @@ module snr_tvt
     input  logic            [AXI_AW-1:0] cp_tt_ring_bytes [2],
 
     // VERSIONS
-    input  logic                  cp_tt_pin,
-    input  logic                  cp_tt_commit,
-    input  logic                  cp_tt_discard,
-    output logic [TT_ENTRIES-1:0] tt_cp_committed,
-    output logic [TT_ENTRIES-1:0] tt_cp_dirty,
+    input  logic               cp_tt_pin,
+    input  logic               cp_tt_commit,
+    input  logic               cp_tt_discard,
+    output logic [ENTRIES-1:0] tt_cp_committed,
+    output logic [ENTRIES-1:0] tt_cp_dirty,
 
     // RESOLUTION
     input  logic    dma_tt_req_valid,
@@ -43,21 +46,21 @@ module snr_tvt
     S_RESOLVE
   } state_e;
 
-  state_e                                state_q;
+  state_e                             state_q;
 
   // ENTRIES
   // Bases and sizes are not reset: every read of them is qualified by the
   // entry kind, which is.
-  tt_kind_e [TT_ENTRIES-1:0]             kind_q;
-  logic     [TT_ENTRIES-1:0][BASE_W-1:0] base0_q;
-  logic     [TT_ENTRIES-1:0][BASE_W-1:0] base1_q;
-  logic     [TT_ENTRIES-1:0][SIZE_W-1:0] size_q;
-  logic     [TT_ENTRIES-1:0]             committed_q;
-  logic     [TT_ENTRIES-1:0]             dirty_q;
-  logic     [TT_ENTRIES-1:0]             pin_q;
+  tt_kind_e [ENTRIES-1:0]             kind_q;
+  logic     [ENTRIES-1:0][BASE_W-1:0] base0_q;
+  logic     [ENTRIES-1:0][BASE_W-1:0] base1_q;
+  logic     [ENTRIES-1:0][SIZE_W-1:0] size_q;
+  logic     [ENTRIES-1:0]             committed_q;
+  logic     [ENTRIES-1:0]             dirty_q;
+  logic     [ENTRIES-1:0]             pin_q;
 
   // Nothing is taken until the first clock edge after reset.
-  logic                                  live_q;
+  logic                               live_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,17 +95,38 @@ module snr_tvt
     end
   end
 
-  // PROBES
-  logic    [END_W-1:0] probe_lo_q [2];
-  logic    [END_W-1:0] probe_hi_q [2];
-  logic    [      1:0] probe_en_q;
-  logic    [END_W-1:0] ring_lo_q  [2];
-  logic    [END_W-1:0] ring_hi_q  [2];
-  logic    [      1:0] ring_en_q;
-  logic                bad_q;
-  logic                overlap_q;
-  logic                req_accept;
+  // ENTRY RANGE
+  // Index fields are sized for the package's TT_ENTRIES. A reduced table
+  // refuses a programming request past its last entry and resolves a request
+  // for one as an invalid entry, so neither aliases onto a real entry.
+  logic                prog_in_range;
+  logic                req_in_range;
+  logic    [IDX_W-1:0] prog_entry;
+  logic    [IDX_W-1:0] req_entry;
   tt_req_t             req_q;
+
+  if (ENTRIES < (1 << TT_IDX_W)) begin : g_reduced
+    assign prog_in_range = (prog_q.index < TT_IDX_W'(ENTRIES));
+    assign req_in_range  = (req_q.entry < TT_IDX_W'(ENTRIES));
+    assign prog_entry    = prog_q.index[IDX_W-1:0];
+    assign req_entry     = req_q.entry[IDX_W-1:0];
+  end else begin : g_full
+    assign prog_in_range = 1'b1;
+    assign req_in_range  = 1'b1;
+    assign prog_entry    = prog_q.index;
+    assign req_entry     = req_q.entry;
+  end
+
+  // PROBES
+  logic [END_W-1:0] probe_lo_q [2];
+  logic [END_W-1:0] probe_hi_q [2];
+  logic [      1:0] probe_en_q;
+  logic [END_W-1:0] ring_lo_q  [2];
+  logic [END_W-1:0] ring_hi_q  [2];
+  logic [      1:0] ring_en_q;
+  logic             bad_q;
+  logic             overlap_q;
+  logic             req_accept;
 
   assign tt_dma_req_ready = live_q && (state_q == S_IDLE) && !prog_pending_q;
   assign req_accept       = dma_tt_req_valid && tt_dma_req_ready;
@@ -119,7 +143,7 @@ module snr_tvt
         ring_hi_q[r] <= END_W'(cp_tt_ring_base[r]) + END_W'(cp_tt_ring_bytes[r]);
         ring_en_q[r] <= (cp_tt_ring_bytes[r] != '0);
       end
-      bad_q <= (prog_q.kind == tt_kind_e'(2'd3)) ||
+      bad_q <= !prog_in_range || (prog_q.kind == tt_kind_e'(2'd3)) ||
                ((prog_q.kind != TT_KIND_INVALID) &&
                 ((prog_q.base0[GRAIN_W-1:0] != '0) || (prog_q.size == '0) ||
                  (prog_q.size[GRAIN_W-1:0] != '0) ||
@@ -182,13 +206,15 @@ module snr_tvt
     end
   end
 
-  snr_tvt_scan u_scan (
+  snr_tvt_scan #(
+      .ENTRIES(ENTRIES)
+  ) u_scan (
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (scan_start),
       .versioned_only(!scan_prog_q),
       .skip_en       (scan_prog_q),
-      .skip_index    (prog_q.index),
+      .skip_index    (prog_entry),
       .probe_lo      (probe_lo_q),
       .probe_hi      (probe_hi_q),
       .probe_en      (probe_en_q),
@@ -211,7 +237,7 @@ module snr_tvt
 
   always_comb begin
     if (state_q == S_PROG_RANGE) begin
-      prog_status = (prog_q.kind == TT_KIND_INVALID) ? TT_PROG_OK : TT_PROG_BAD;
+      prog_status = ((prog_q.kind == TT_KIND_INVALID) && prog_in_range) ? TT_PROG_OK : TT_PROG_BAD;
     end else begin
       prog_status = (overlap_q || scan_hit) ? TT_PROG_OVERLAP : TT_PROG_OK;
     end
@@ -234,19 +260,19 @@ module snr_tvt
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int e = 0; e < TT_ENTRIES; e++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
         kind_q[e] <= TT_KIND_INVALID;
       end
     end else if (prog_apply) begin
-      kind_q[prog_q.index] <= prog_q.kind;
+      kind_q[prog_entry] <= prog_q.kind;
     end
   end
 
   always_ff @(posedge clk) begin
     if (prog_apply) begin
-      base0_q[prog_q.index] <= prog_q.base0[AXI_AW-1:GRAIN_W];
-      base1_q[prog_q.index] <= prog_q.base1[AXI_AW-1:GRAIN_W];
-      size_q[prog_q.index]  <= prog_q.size[31:GRAIN_W];
+      base0_q[prog_entry] <= prog_q.base0[AXI_AW-1:GRAIN_W];
+      base1_q[prog_entry] <= prog_q.base1[AXI_AW-1:GRAIN_W];
+      size_q[prog_entry]  <= prog_q.size[31:GRAIN_W];
     end
   end
 
@@ -261,12 +287,12 @@ module snr_tvt
 
   always_ff @(posedge clk) begin
     if (state_q == S_LOOKUP) begin
-      look_kind_q      <= kind_q[req_q.entry];
-      look_base0_q     <= base0_q[req_q.entry];
-      look_base1_q     <= base1_q[req_q.entry];
-      look_size_q      <= size_q[req_q.entry];
-      look_committed_q <= committed_q[req_q.entry];
-      look_pin_q       <= pin_q[req_q.entry];
+      look_kind_q      <= req_in_range ? kind_q[req_entry] : TT_KIND_INVALID;
+      look_base0_q     <= base0_q[req_entry];
+      look_base1_q     <= base1_q[req_entry];
+      look_size_q      <= size_q[req_entry];
+      look_committed_q <= committed_q[req_entry];
+      look_pin_q       <= pin_q[req_entry];
       look_end_q       <= END_W'(req_q.offset) + END_W'(req_q.length);
     end
   end
@@ -333,15 +359,15 @@ module snr_tvt
   // VERSION BITS
   // A commit or discard clears a dirty bit set by a resolution in the same
   // cycle. The command processor never lets the two meet.
-  logic [TT_ENTRIES-1:0] committed_next;
-  logic [TT_ENTRIES-1:0] dirty_next;
-  logic [TT_ENTRIES-1:0] pin_next;
+  logic [ENTRIES-1:0] committed_next;
+  logic [ENTRIES-1:0] dirty_next;
+  logic [ENTRIES-1:0] pin_next;
 
   always_comb begin
     committed_next = committed_q;
     dirty_next     = dirty_q;
     pin_next       = pin_q;
-    if (dirty_set) dirty_next[req_q.entry] = 1'b1;
+    if (dirty_set) dirty_next[req_entry] = 1'b1;
     if (cp_tt_commit) begin
       committed_next = committed_q ^ dirty_q;
       dirty_next     = '0;
@@ -350,9 +376,9 @@ module snr_tvt
     end
     if (cp_tt_pin) pin_next = committed_q;
     if (prog_apply) begin
-      committed_next[prog_q.index] = 1'b0;
-      dirty_next[prog_q.index]     = 1'b0;
-      pin_next[prog_q.index]       = 1'b0;
+      committed_next[prog_entry] = 1'b0;
+      dirty_next[prog_entry]     = 1'b0;
+      pin_next[prog_entry]       = 1'b0;
     end
   end
 

@@ -2,30 +2,32 @@
 module snr_tvt_scan
   import snr_pkg::*;
 #(
+    parameter  int unsigned ENTRIES = TT_ENTRIES,
     parameter  int unsigned LANES   = 4,
-    localparam int unsigned GRAIN_W = 6,                   // regions are in 64-byte units
+    localparam int unsigned IDX_W   = $clog2(ENTRIES),
+    localparam int unsigned GRAIN_W = 6,                 // regions are in 64-byte units
     localparam int unsigned BASE_W  = AXI_AW - GRAIN_W,
     localparam int unsigned SIZE_W  = 32 - GRAIN_W,
     localparam int unsigned END_W   = AXI_AW + 1,
-    localparam int unsigned GROUPS  = TT_ENTRIES / LANES,
+    localparam int unsigned GROUPS  = ENTRIES / LANES,
     localparam int unsigned GROUP_W = $clog2(GROUPS),
     localparam int unsigned LANE_W  = $clog2(LANES)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                start,
-    input logic                versioned_only,     // else every valid entry
-    input logic                skip_en,
-    input logic [TT_IDX_W-1:0] skip_index,
-    input logic [   END_W-1:0] probe_lo      [2],
-    input logic [   END_W-1:0] probe_hi      [2],
-    input logic [         1:0] probe_en,
+    input logic             start,
+    input logic             versioned_only,     // else every valid entry
+    input logic             skip_en,
+    input logic [IDX_W-1:0] skip_index,
+    input logic [END_W-1:0] probe_lo      [2],
+    input logic [END_W-1:0] probe_hi      [2],
+    input logic [      1:0] probe_en,
 
-    input tt_kind_e [TT_ENTRIES-1:0] entry_kind,
-    input logic [TT_ENTRIES-1:0][BASE_W-1:0] entry_base0,
-    input logic [TT_ENTRIES-1:0][BASE_W-1:0] entry_base1,
-    input logic [TT_ENTRIES-1:0][SIZE_W-1:0] entry_size,
+    input tt_kind_e [ENTRIES-1:0] entry_kind,
+    input logic [ENTRIES-1:0][BASE_W-1:0] entry_base0,
+    input logic [ENTRIES-1:0][BASE_W-1:0] entry_base1,
+    input logic [ENTRIES-1:0][SIZE_W-1:0] entry_size,
 
     output logic busy,
     output logic done,
@@ -61,8 +63,8 @@ module snr_tvt_scan
   logic     [SIZE_W-1:0] lane_size [LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    logic [TT_IDX_W-1:0] index;
-    logic                skip;
+    logic [IDX_W-1:0] index;
+    logic             skip;
 
     assign index = {group_q, LANE_W'(l)};
     assign skip = skip_en && (index == skip_index);
