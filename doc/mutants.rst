@@ -30,7 +30,11 @@ Their ids and lines are never drawn again.
 A row whose old text moved to another line of its file, with nothing else
 changed, follows it: ``scripts/mutants.py renumber`` sets the row's line to
 the one line that now holds the text. Rows 1, 6, 10, 13, 15 and 25 moved
-this way and were run again at their new lines.
+this way and were run again at their new lines. The version table's entry
+count parameter moved rows 3, 8, 11, 14, 19 and 34. The old text of row 3
+also stands on the field-write line of its file, so its line was set by
+hand to the version-bit update that it was drawn on. All six were killed
+again at their new lines.
 
 The operators, in the order they are tried:
 
