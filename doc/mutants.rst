@@ -79,6 +79,21 @@ survives its testbench, is not proved, does not build, no longer finds its
 line, or runs past the wall-clock limit of 30 minutes for one step. A
 wall-clock limit is never counted as a kill.
 
+A row builds its bench from scratch for one short run, so the script
+compiles the bench's C++ through the coverage builds' launcher
+(``dv/coverage/compile.sh``: -O1, and -O0 for the cold half) instead of at
+the benches' own -O2. Rows start longest first: the eqy proofs, then the
+vector unit, GEMM, command processor, DMA and scratchpad rows. Each result
+line gives the row's wall time and the last lines the time of the whole run.
+
+We measured one bench's rows both ways on the shared 8-core machine, one
+build at a time, with its load average near 15. The DMA testbench that the
+DMA and version table rows name took 190 s to build at -O2 and 4 s to run
+(``make -C dv/unit/dma build`` and ``run``), which is what a row did
+before. With the launcher, ``scripts/mutants.py run --units tvt --jobs 1``
+ran the six version table rows in 321 s, 30 to 75 s a row, of which 29 to
+61 s was the build. The other benches' rows were not timed.
+
 Equivalent rows
 ---------------
 

@@ -939,6 +939,13 @@ Running
    make -C dv/tb perf BUILD_DIR=$PWD/build/tb
    make -C dv/tb selftest BUILD_DIR=$PWD/build/tb
 
+The small build compiles its generated C++ at -O1, and the cold half at
+-O0, through the launcher of the coverage builds. On the shared machine
+with a load average near 15, ``make -C dv/tb build`` took 28.7 minutes at
+-O2 and 5.4 minutes this way, and ``make -C dv/tb run JOBS=2`` ran the
+small group (59 passed) in 5.0 and 5.1 minutes. The large build stays at
+-O2, because it was not measured.
+
 ``run`` builds the build's testbench, runs its test list two at a time
 (``JOBS``) with seed ``SEED`` (1 by default), prints a line per test and
 ends with ``N passed, N failed``. A testbench that does not build counts

@@ -39,9 +39,12 @@ TB_HDRS    := $(wildcard $(TB_DIR)/*.h) $(SNR_ROOT)/sw/snr_npu_regs.h $(wildcard
               $(wildcard $(SNR_ROOT)/dv/step/*.h)
 RTL_SRCS   := $(wildcard $(SNR_ROOT)/rtl/*/*.sv) $(FILELIST) $(CHECKLIST)
 
-# The macro build runs one short test, so its C++ is compiled without
-# optimization, which more than halves its build time.
+# The macro build runs three short tests, so its C++ is compiled without
+# optimization. The other small builds compile the generated C++ through
+# the coverage builds' launcher (-O1, and -O0 for the cold half), because
+# at -O2 the build took five times as long and the tests ran no faster.
 CXX_OPT := $(if $(filter 1,$(MACROS)),-O0,-O2)
+LAUNCHER := $(if $(filter small,$(BUILD)),$(if $(filter 1,$(MACROS)),,-MAKEFLAGS OBJCACHE=$(SNR_ROOT)/dv/coverage/compile.sh))
 
 CFLAGS := $(CXX_OPT) -std=c++17 -I$(TB_DIR) -I$(SNR_ROOT)/sw -I$(SNR_ROOT)/dv/model -I$(SNR_ROOT)/dv/step \
           -DSNR_TB_ARRAY=$(call param,ARRAY) -DSNR_TB_SPAD_BYTES=$(call param,SPAD_BYTES) \
@@ -56,7 +59,7 @@ build: $(BIN)
 
 $(BIN): $(TB_SRCS) $(MODEL_SRCS) $(STEP_SRCS) $(TB_HDRS) $(RTL_SRCS) $(MACRO_MODELS)
 	@mkdir -p $(OUT)
-	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -Wno-fatal \
+	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) $(LAUNCHER) -Wno-fatal \
 	  --top-module snr_npu_top -F $(FILELIST) -F $(CHECKLIST) $(TOP_EXTRA) $(MACRO_FLAGS) \
 	  -Mdir $(OUT)/obj -o snr_tb -CFLAGS "$(CFLAGS)" $(TB_SRCS) $(MODEL_SRCS) $(STEP_SRCS)
 
