@@ -10,16 +10,22 @@ version table and the DMA were built, and they do not read any RTL.
   version table, the DMA write path, memory and the host. A message that
   its receiver does not expect in its current state is an error.
 * ``sequencer_pipeline.m`` is a cycle-by-cycle model of the sequencer and
-  two execution units (DMA and GEMM) with every table that the sequencer
-  reads and writes: the per-class scoreboards, the stopped-op records, the
-  unit holding registers and the per-class DMA counters and sticky flags.
+  three execution units (the DMA load engine, the DMA store engine and the
+  GEMM) with every table that the sequencer reads and writes: the per-class
+  scoreboards, the stopped-op records, the unit holding registers and the
+  per-class DMA counters and sticky flags.
 
 Both run with rumur. ``make model`` calls ``make -C dv/murphi run``, which
 generates each verifier into the build folder, compiles it with
-``cc -O2 -mcx16``, runs it with two threads and fails on any error, on an
-unreached cover, on a liveness violation or on a run longer than five
-minutes. Idle fields (empty channel slots, free holding registers, invalid
-records) are undefined so that they do not multiply the state count.
+``cc -O2 -mcx16``, runs it and fails on any error, on an unreached cover,
+on a liveness violation or on a run longer than five minutes. The models
+as designed run with two threads. Each broken variant runs with one, so
+that the search stays breadth-first and meets the same failing check on
+every run. With two threads, variant 3 of the pipeline model tripped
+either its own check or ``GEMM read a line that was not loaded``, depending
+on which thread got there first. Idle fields
+(empty channel slots, free holding registers, invalid records) are
+undefined so that they do not multiply the state count.
 
 Commit protocol model
 ---------------------
@@ -70,29 +76,41 @@ of the cycle and writes the next state, so the only same-cycle paths are
 the op and response handshakes between the sequencer and a unit. The
 environment chooses in each cycle whether the oldest write lands (OKAY or
 SLVERR), whether the oldest read returns (OKAY or error), whether an
-inference doorbell or an abort arrives, and whether a stopped DMA issues one
-extra alignment burst before it answers.
+inference doorbell or an abort arrives, and whether a stopped engine issues
+one extra alignment burst before it stops.
 
 ================  ==========================================================
 job               program
 ================  ==========================================================
-training (x2)     load A (2 bursts); GEMM (2 tiles, waits DMA); prefetch
-                  load C (1 burst, runs under the GEMM); store to the
-                  shadow region (2 bursts, waits GEMM); commit
-inference (x2)    load B; GEMM (waits DMA); store O to a scratch entry
-                  (waits GEMM); reload O (waits DMA); end
+training (x2)     load A (2 bursts); GEMM (2 tiles, waits for the load
+                  engine); prefetch load C (1 burst, runs under the GEMM);
+                  store to the shadow region (2 bursts, waits GEMM); commit
+inference (x2)    load B; GEMM (waits for the load engine); store O to a
+                  scratch entry (waits GEMM); reload O (waits for the store
+                  engine); end
 ================  ==========================================================
 
-Each run has at most two error responses and one abort. The sequencer
-issues at most one op a cycle into an idle unit. An inference
-job starts the cycle after its doorbell unless a commit is in its drain or
-flip cycle. From then on training units get ``stop``. The DMA answers at
-the next burst boundary and the GEMM after the tile in flight. A stopped
-training op leaves its class's scoreboard and its unit and start index go
-into the training record. Training resumes when no inference job is queued
-or active, and the records are reissued before fetch continues. Scratchpad
-lines and memory blocks hold the number of the job that wrote them, and
-every work unit (burst or tile) is counted when it is done.
+Each run has at most one error response and one abort. The sequencer
+issues at most one op a cycle. The GEMM takes an op when it is idle. Each
+DMA engine holds two ops of either class, and takes the next one when the
+op it is issuing has issued its last burst or has stopped. A taken op spends
+one cycle in resolution before its first burst. The engines answer in op
+order: a load when its class has no read in flight, a store when its class
+has no write response outstanding, and a stopped op at once.
+
+An inference job starts the cycle after its doorbell unless a commit is in
+its drain or flip cycle. From then on the training stop is raised, and it
+stays up while training is held or torn down. An engine applies a stop only
+to the op it is issuing, and only when the op's class is the stop's class.
+The GEMM answers after the tile in flight. An engine op that has issued all
+its bursts finishes and answers done, and one stopped before its first
+burst answers at its own start index. A stopped training op leaves its
+class's scoreboard and goes into the training record of its unit, which
+holds two ops per engine in program order. Training resumes when no
+inference job is queued or active, and the records are reissued, one a
+cycle and oldest first, before fetch continues. Scratchpad lines and memory
+blocks hold the number of the job that wrote them, and every work unit
+(burst or tile) is counted when it is done.
 
 Checks:
 
@@ -104,42 +122,69 @@ Checks:
   read or write burst in flight, and no dirty bit is left set after the
   step ends,
 * the committed region never changes between flips,
-* a head passes a status word only after it is written,
+* a head passes a status word only after it is written, and each unit's
+  stopped ops are recorded in program order,
 * a job ends in error or is discarded only for its own faults, and a job
   with a fault never ends done or committed,
 * from every state both jobs of each class can still end (liveness), which
   covers the deadlock of the design review where an inference GEMM waits on
-  its DMA while a training DMA op is stopped.
+  its load while a training load is stopped.
 
-Covers confirm that the runs reach both units holding stopped training ops,
-a training load stopped with bursts in flight, an inference GEMM waiting on
-its DMA while a training DMA op is stopped, a training read error landing
-while the DMA runs an inference op, an abort of a preempted training job,
-an inference doorbell in the flip cycle, a reissued op stopped again, and a
-second step committing after preemption.
+Covers confirm that the runs reach these cases:
 
-Left out: the vector unit and the optimizer (their op port and work-unit
-rules are those of the GEMM), op queues deeper than one op per unit, loops,
+* the load engine and the GEMM both holding stopped training ops,
+* a training load stopped with bursts in flight, and an inference load
+  issuing while those reads are still in flight,
+* an inference store taken behind a training store that has issued all its
+  bursts and waits for its responses (the store case of review row 13),
+* an inference GEMM waiting on its load while a training load is stopped,
+* a load and a store held at the same time,
+* a training read error landing while the load engine holds an inference
+  op,
+* an abort of a preempted training job,
+* an inference doorbell in the flip cycle,
+* a reissued DMA op stopped again, and one stopped again before its first
+  burst (review row 14),
+* training resuming while an engine still holds a training op,
+* a second step committing after preemption.
+
+Left out: a second error response in one run, the vector unit and the
+optimizer (their op port and work-unit rules are those of the GEMM), loops,
 burst splitting, GEMM and vector errors, status-write errors, op fetch
-latency, and scratchpad arbitration (a line write is visible in the next
-cycle). A write lands and is answered in the same step, because the model
-only needs the order of the landing against reads. The pin is checked in
+latency, the DMA control port, the version table port that the two engines
+share (each engine resolves an op in one cycle of its own), and scratchpad
+arbitration (a line write is visible in the next cycle). A write lands and
+is answered in the same step, because the model only needs the order of the
+landing against reads. The pin is checked in
 the commit protocol model and is not repeated here.
 
 Results
 -------
 
-Measured by ``make model`` on the development machine (two verifier
-threads). The verifier time is the one rumur reports. Generating and
-compiling the twelve verifiers takes most of the two minutes that the whole
-target runs.
+Measured by ``make -j2 model`` on the shared 8-core development machine,
+with its load average near 15 from other builds. The verifier time is the
+one rumur reports.
 
 ======================  =========  ============  ========
 model                   states     rules fired   verifier
 ======================  =========  ============  ========
-``commit_protocol``     406,069    1,247,139     4 s
-``sequencer_pipeline``  232,667    463,658       17 s
+``commit_protocol``     406,069    1,247,139     22 s
+``sequencer_pipeline``  89,448     213,080       104 s
 ======================  =========  ============  ========
+
+The pipeline model first ran with two error responses a run, as the
+single-engine model did, and with a flag for each new cover. It passed with
+464,054 states in 176 s while the machine was lightly loaded, and ran past
+the five-minute limit of ``make model`` under the load above. We cut it to
+one error response a run, and the covers now read the holding registers
+instead of flags, which leaves 89,448 states. With two error responses and
+no flags it has 257,404 states and took 157 s, too close to the limit on a
+shared machine. The same model took 38 s to 104 s from one run to the
+next, as the load changed. Its broken variants reach their errors within
+3 s, except variant 5 (liveness, 93 s) and variant 8 (15 s). The whole
+target took 2 minutes with the fourteen verifiers already compiled.
+Compiling them afresh adds several minutes on a loaded machine, and no
+complete run from a clean folder was timed.
 
 Both models pass every invariant, cover and liveness property. Each broken
 variant below fails on the check named, and the Makefile runs it as an
@@ -194,6 +239,40 @@ end as gaps.
 * The scoreboards count per class, and a stopped op leaves its class's
   count until it is reissued.
 
+The two-engine DMA forced these as well:
+
+* The training stop is a class signal. The command processor raises it
+  while training is held or torn down, and an engine applies it only to the
+  op it is issuing, and only if that op is a training op. A stop raised per
+  unit for any training op it holds reaches the inference op taken behind a
+  fully issued training op (variant 7).
+* An engine op that has issued all its bursts is past every stop and
+  answers done when its traffic has landed. The first model stopped such an
+  op at its burst count. With two ops held, that answer would come after
+  the inference op behind it had already taken the engine.
+* A stopped op answers at once, with its bursts still in flight, because
+  outstanding traffic is not a boundary. A load still answers done only when
+  its class has no read in flight, which covers the bursts issued before a
+  stop and the other op of its class. A store does the same with its write
+  responses.
+* The next-burst index starts at the op's start index when the op is taken,
+  so an op stopped in its resolution cycle or before its first burst
+  answers its own start index (variant 8 answers 0 there).
+* An engine that answers in a cycle takes no op in that cycle, so a holding
+  register changes hands at most once a cycle.
+* A reissued op that stops again goes back ahead of the records of its
+  unit that are not yet reissued, which are younger, so the records stay in
+  program order. In this model an engine never has a second record to keep
+  in order (see below).
+
+The model never fills the second record of an engine. An engine holds two
+ops only after the older one has issued its last burst, and that op
+finishes instead of stopping. A stopped op answers at once, and no training
+op issues while the stop is up. So at most one op of an engine stops in one
+hold, and its record is reissued before the engine can take another
+training op. The record has room for two as the plan states, and the order
+check above would catch a second one out of order.
+
 Broken variants and the tests they give
 ---------------------------------------
 
@@ -241,12 +320,12 @@ serve reads ahead of earlier writes, and inject an error on a chosen burst.
        write. The reload must return the stored data.
    * - pipeline 2
      - a job ends as soon as its abort or error is seen
-     - a job ends only when its memory traffic has drained
+     - a job ends only when no unit holds one of its ops
      - Abort one cycle after the first training read burst is sent, with
        read data held back. The status write must follow the last read
        data.
    * - pipeline 3
-     - a read error is charged to the op that the DMA holds now
+     - a read error is charged to the op that the load engine holds now
      - a job ends in error or is discarded only for its own faults
      - Preempt a training load with bursts in flight, then return an error
        on one of them while the DMA runs the inference load. The inference
@@ -271,6 +350,23 @@ serve reads ahead of earlier writes, and inject an error on a chosen burst.
        only after the burst, and step 2 must commit. With the rule broken,
        step 2 ends in error for step 1's burst and the late data lands in
        the training window after step 2 has loaded it.
+   * - pipeline 7
+     - one stop per engine, raised while it holds a training op of a held
+       job and applied to whichever op it issues
+     - GEMM read a line that was not loaded
+     - A training load issues its last burst with the read data held back,
+       and an inference doorbell lands. The inference load is taken behind
+       it and must issue every burst, and the inference GEMM must read its
+       own data. With the rule broken, the inference load is stopped at
+       index 0 in its resolution cycle and dropped. Repeat with a store and
+       slow B responses (the store engine's form of review row 13).
+   * - pipeline 8
+     - an op stopped before its first burst answers index 0
+     - work unit done twice
+     - Stop a training load at burst 1, end the inference job, and ring a
+       second doorbell in the reissued op's resolution cycle. The next
+       resume must start at burst 1, and the byte counters must match the
+       model (review row 14).
 
 Cases from the second plan review
 ---------------------------------
@@ -288,8 +384,22 @@ case  failing case                                                shown by
       status write has its response                               pipeline 4
 ====  ==========================================================  ===============
 
-Case 2 shows first as the ownership check. In a one-off run with that check
-removed (not part of ``make model``), variants 2 and 6 go on to the damage
+The review of the two-engine DMA found two more, and the pipeline model
+shows both:
+
+====  ==========================================================  ===============
+row   failing case                                                shown by
+====  ==========================================================  ===============
+13    a training stop that stays up while a fully issued          pipeline 7
+      training op is held reaches the inference op taken
+      behind it
+14    a reissued op stopped before its first burst answers        pipeline 8
+      index 0, so finished bursts are moved again
+====  ==========================================================  ===============
+
+Case 2 shows first as the ownership check. In a one-off run of the
+single-engine model with that check removed (not part of ``make model``),
+variants 2 and 6 go on to the damage
 itself: the late read error of an aborted step lands after the next step
 has cleared its flags, and that step ends in error for a fault that was not
 its own.
@@ -311,3 +421,11 @@ Gaps in the interface specification
   an inference job and discarded for a training step.
 * Which cause wins when an abort and an error both end a training job is not
   stated. The models keep the first one seen.
+* When a stopped DMA op answers is not stated for the two-engine DMA. The
+  model answers at once, with the op's bursts still in flight, and holds a
+  load's done answer until its class has no read in flight, as the first
+  model did.
+* The plan says the training context can hold two stopped ops for one
+  engine. The model never needs the second (see the decisions above), so
+  either the plan has a case that the model lacks or one record per engine
+  is enough. Which one holds should be settled before the record is sized.

@@ -15,13 +15,15 @@ commit_protocol_EXPECT_2 := inference read a mix of tensor versions
 commit_protocol_EXPECT_3 := head passed a training status word that is not written
 commit_protocol_EXPECT_4 := training status write-error bit differs from its own write responses
 
-sequencer_pipeline_BROKEN := 1 2 3 4 5 6
+sequencer_pipeline_BROKEN := 1 2 3 4 5 6 7 8
 sequencer_pipeline_EXPECT_1 := reload overtook the earlier store to the same memory
-sequencer_pipeline_EXPECT_2 := a job ends only when its memory traffic has drained
+sequencer_pipeline_EXPECT_2 := a job ends only when no unit holds one of its ops
 sequencer_pipeline_EXPECT_3 := a job ends in error or is discarded only for its own faults
 sequencer_pipeline_EXPECT_4 := head passes a status word only after it is written
 sequencer_pipeline_EXPECT_5 := every job ends with a status
 sequencer_pipeline_EXPECT_6 := a job ends only when its memory traffic has drained
+sequencer_pipeline_EXPECT_7 := GEMM read a line that was not loaded
+sequencer_pipeline_EXPECT_8 := work unit done twice
 
 .PHONY: run pass broken clean
 .DELETE_ON_ERROR:
@@ -38,8 +40,10 @@ $(BUILD_DIR)/$(1)_b$(2).m: $(1).m | $(BUILD_DIR)
 	sed 's/^  BUG : 0;/  BUG : $(2);/' $$< > $$@
 	grep -q '^  BUG : $(2);' $$@
 
+# A broken variant runs on one thread, so that the search is in plain
+# breadth-first order and always meets the same failing check first.
 $(BUILD_DIR)/$(1)_b$(2).c: $(BUILD_DIR)/$(1)_b$(2).m
-	$(RUMUR) --quiet --deadlock-detection off --threads $(THREADS) --output $$@ $$<
+	$(RUMUR) --quiet --deadlock-detection off --threads $(if $(filter 0,$(2)),$(THREADS),1) --output $$@ $$<
 
 $(BUILD_DIR)/$(1)_b$(2): $(BUILD_DIR)/$(1)_b$(2).c
 	$(CC) $(CFLAGS) -o $$@ $$< -lpthread

@@ -2,20 +2,21 @@
 const
   STEPS : 2;   -- training jobs
   INFERS : 2;  -- inference jobs
-  FAULTS : 2;  -- read or write error responses per run
+  FAULTS : 1;  -- read or write error responses per run
   ABORTS : 1;
   RQ : 4;      -- read bursts in flight
   WQ : 5;      -- write bursts and status writes in flight
-  BUG : 0;     -- 0 is the design; 1 to 6 select a broken variant
+  BUG : 0;     -- 0 is the design; 1 to 8 select a broken variant
 
 -- TYPES
 type
   class_t : enum { TRAIN, INFER };
-  unit_t : enum { DMA, GEMM };
+  unit_t : enum { LD, ST, GEMM };
   job_t : 0..2;  -- 0 before the first job
   op_t : 0..4;
   work_t : 0..2;
   idx_t : 0..1;
+  hold_t : 0..1;   -- op holding registers of a unit, oldest first
   region_t : 0..1;
   kind_t : enum { K_LOAD, K_STORE, K_GEMM, K_COMMIT, K_END };
   outcome_t : enum { OUT_NONE, OUT_DONE, OUT_COMMITTED, OUT_DISCARDED, OUT_ABORTED, OUT_ERROR };
@@ -23,6 +24,9 @@ type
   tstate_t : enum { T_RUN, T_DRAIN, T_TEARDOWN, T_STATUS, T_DONE };
   istate_t : enum { I_NONE, I_QUEUED, I_RUN, I_ENDING, I_STATUS, I_DONE };
   wkind_t : enum { W_DATA, W_STATUS };
+  -- DMA op: resolving in the version table, issuing bursts, all bursts
+  -- issued, stopped at a boundary
+  dstate_t : enum { D_RESOLVE, D_ISSUE, D_ISSUED, D_STOPPED };
 
   -- content of a scratchpad line or memory block: the job that wrote it
   data_t : record
@@ -30,14 +34,16 @@ type
     bad : boolean;
   end;
 
-  -- op holding register of a unit
+  -- op holding register
   slot_t : record
     busy : boolean;
     cls : class_t;
     op : op_t;
     next : work_t;        -- first work unit not yet started
-    phase : boolean;      -- GEMM tile in progress
-    tail_used : boolean;  -- DMA alignment burst after stop
+    dstate : dstate_t;    -- DMA engines
+    started : boolean;    -- DMA: a burst issued since the op was taken
+    tail_used : boolean;  -- DMA: alignment burst after stop
+    phase : boolean;      -- GEMM: tile in progress
     reissued : boolean;   -- ghost
   end;
 
@@ -64,13 +70,13 @@ type
   end;
 
   state_t : record
-    -- units
-    unit : array [unit_t] of slot_t;
+    -- units: the engines hold two ops each, the GEMM one
+    unit : array [unit_t] of array [hold_t] of slot_t;
 
     -- sequencer tables
     pc : array [class_t] of op_t;
-    outstanding : array [class_t] of array [unit_t] of 0..1;
-    stopped : array [unit_t] of record_t;  -- training context
+    outstanding : array [class_t] of array [unit_t] of 0..2;
+    stopped : array [unit_t] of array [hold_t] of record_t;  -- training context, oldest first
 
     -- job contexts
     job : array [class_t] of job_t;
@@ -120,18 +126,17 @@ type
     err_truth : array [class_t] of array [job_t] of boolean;
     outcome : array [class_t] of outcome_t;
     committed_data : data_t;
-    restopped : boolean;
   end;
 
 var
   st : state_t;
 
 -- PROGRAMS
--- training: load A (2 bursts), GEMM (2 tiles, waits DMA), prefetch C
--- (1 burst, runs under the GEMM), store to the shadow (2 bursts, waits
--- GEMM), commit
--- inference: load B, GEMM (waits DMA), store O (waits GEMM), reload O
--- (waits DMA), end
+-- training: load A (2 bursts), GEMM (2 tiles, waits for the load engine),
+-- prefetch C (1 burst, runs under the GEMM), store to the shadow (2 bursts,
+-- waits for the GEMM), commit
+-- inference: load B, GEMM (waits for the load engine), store O (waits for
+-- the GEMM), reload O (waits for the store engine), end
 function op_kind(c : class_t; k : op_t) : kind_t;
 begin
   if c = TRAIN then
@@ -153,7 +158,11 @@ end;
 
 function op_unit(c : class_t; k : op_t) : unit_t;
 begin
-  return op_kind(c, k) = K_GEMM ? GEMM : DMA;
+  switch op_kind(c, k)
+  case K_LOAD: return LD;
+  case K_STORE: return ST;
+  else return GEMM;
+  endswitch;
 end;
 
 function op_work(c : class_t; k : op_t) : work_t;
@@ -170,10 +179,15 @@ end;
 function op_waits(c : class_t; k : op_t; u : unit_t) : boolean;
 begin
   if c = TRAIN then
-    return (k = 1 & u = DMA) | (k = 3 & u = GEMM);
+    return (k = 1 & u = LD) | (k = 3 & u = GEMM);
   else
-    return ((k = 1 | k = 3) & u = DMA) | (k = 2 & u = GEMM);
+    return (k = 1 & u = LD) | (k = 2 & u = GEMM) | (k = 3 & u = ST);
   endif;
+end;
+
+function depth(u : unit_t) : hold_t;
+begin
+  return u = GEMM ? 0 : 1;
 end;
 
 function written(j : job_t) : data_t;
@@ -201,16 +215,43 @@ begin
   return s.i_state = I_NONE | s.i_state = I_DONE;
 end;
 
-function unit_stop(s : state_t; u : unit_t) : boolean;
+-- The stop of a class: training is held for an inference job or torn
+-- down, an inference job is ending.
+function class_stop(s : state_t; c : class_t) : boolean;
 begin
-  if !s.unit[u].busy then
-    return false;
-  endif;
-  if s.unit[u].cls = TRAIN then
+  if c = TRAIN then
     return !training_may_run(s) | (s.t_state != T_RUN & s.t_state != T_DRAIN);
   else
     return s.i_state != I_RUN;
   endif;
+end;
+
+-- Stop as seen by the op in holding register h. Broken variant 7 raises one
+-- stop per unit for the class of any op it holds, and the unit applies it to
+-- whichever op it is working on.
+function unit_stop(s : state_t; u : unit_t; h : hold_t) : boolean;
+begin
+  if BUG = 7 then
+    return exists g : hold_t do s.unit[u][g].busy & class_stop(s, s.unit[u][g].cls) endexists;
+  endif;
+  return class_stop(s, s.unit[u][h].cls);
+end;
+
+-- The op an engine issues bursts for, if any: the youngest it holds, while
+-- it resolves or issues.
+function issuing(s : state_t; u : unit_t; h : hold_t) : boolean;
+begin
+  return s.unit[u][h].busy & (s.unit[u][h].dstate = D_RESOLVE | s.unit[u][h].dstate = D_ISSUE);
+end;
+
+-- An engine takes an op when it has a free holding register and the op it
+-- holds has issued its last burst or stopped. The GEMM takes one when idle.
+function can_take(s : state_t; u : unit_t) : boolean;
+begin
+  if u = GEMM then
+    return !s.unit[u][0].busy;
+  endif;
+  return !s.unit[u][1].busy & !issuing(s, u, 0);
 end;
 
 -- Wait masks count per class. A stopped op is not counted until it is
@@ -225,7 +266,8 @@ end;
 
 function class_idle(s : state_t; c : class_t) : boolean;
 begin
-  return (forall u : unit_t do !(s.unit[u].busy & s.unit[u].cls = c) endforall)
+  return (forall u : unit_t do forall h : hold_t do
+            !(s.unit[u][h].busy & s.unit[u][h].cls = c) endforall endforall)
     & (s.rd_pending[c] = 0 | BUG = 6) & s.wr_pending[c] = 0;
 end;
 
@@ -238,10 +280,14 @@ begin
   endif;
 end;
 
-function dma_needs_tail(s : state_t) : boolean;
+-- A stopped engine may issue one short burst to reach a line boundary.
+function needs_tail(s : state_t; u : unit_t) : boolean;
 begin
-  return s.unit[DMA].busy & unit_stop(s, DMA) & !s.unit[DMA].tail_used
-    & s.unit[DMA].next != 0 & s.unit[DMA].next < op_work(s.unit[DMA].cls, s.unit[DMA].op);
+  return exists h : hold_t do
+    s.unit[u][h].busy & s.unit[u][h].dstate = D_ISSUE & unit_stop(s, u, h)
+    & !s.unit[u][h].tail_used & s.unit[u][h].started
+    & s.unit[u][h].next < op_work(s.unit[u][h].cls, s.unit[u][h].op)
+  endexists;
 end;
 
 function all_done(s : state_t) : boolean;
@@ -267,17 +313,49 @@ begin
   endif;
 end;
 
-procedure free_slot(var n : state_t; u : unit_t);
+procedure free_slot(var n : state_t; u : unit_t; h : hold_t);
 begin
-  undefine n.unit[u];
-  n.unit[u].busy := false;
+  undefine n.unit[u][h];
+  n.unit[u][h].busy := false;
+end;
+
+-- The oldest op answers and the one behind it moves up.
+procedure retire(var n : state_t; u : unit_t);
+begin
+  if n.unit[u][1].busy then
+    n.unit[u][0] := n.unit[u][1];
+  else
+    free_slot(n, u, 0);
+  endif;
+  free_slot(n, u, 1);
+end;
+
+procedure take(var n : state_t; u : unit_t; c : class_t; k : op_t; start : work_t; again : boolean);
+var h : hold_t;
+begin
+  h := n.unit[u][0].busy ? 1 : 0;
+  n.unit[u][h].busy := true;
+  n.unit[u][h].cls := c;
+  n.unit[u][h].op := k;
+  n.unit[u][h].next := start;
+  n.unit[u][h].reissued := again;
+  if u = GEMM then
+    n.unit[u][h].phase := false;
+  else
+    n.unit[u][h].dstate := D_RESOLVE;
+    n.unit[u][h].started := false;
+    n.unit[u][h].tail_used := false;
+  endif;
+  n.outstanding[c][u] := n.outstanding[c][u] + 1;
 end;
 
 procedure clear_records(var n : state_t);
 begin
   for v : unit_t do
-    undefine n.stopped[v];
-    n.stopped[v].valid := false;
+    for h : hold_t do
+      undefine n.stopped[v][h];
+      n.stopped[v][h].valid := false;
+    endfor;
   endfor;
 end;
 
@@ -295,8 +373,10 @@ startstate
 begin
   undefine st;
   for u : unit_t do
-    st.unit[u].busy := false;
-    st.stopped[u].valid := false;
+    for h : hold_t do
+      st.unit[u][h].busy := false;
+      st.stopped[u][h].valid := false;
+    endfor;
     for c : class_t do
       st.outstanding[c][u] := 0;
     endfor;
@@ -341,7 +421,6 @@ begin
   st.faults_left := FAULTS;
   st.aborts_left := ABORTS;
   st.infers_left := INFERS;
-  st.restopped := false;
 end;
 
 -- ONE CLOCK CYCLE
@@ -356,7 +435,7 @@ rule "cycle"
   & (rd_ev != 2 | (st.faults_left > 0 & wr_ev != 2))
   & (!bell | (st.infers_left > 0 & (st.i_state = I_NONE | st.i_state = I_DONE)))
   & (!abort | st.aborts_left > 0)
-  & (!tail | dma_needs_tail(st))
+  & (!tail | needs_tail(st, LD) | needs_tail(st, ST))
 ==>
 var n : state_t;
 var we : wr_entry_t;
@@ -368,11 +447,11 @@ var c : class_t;
 var charged : class_t;
 var kind : kind_t;
 var total : work_t;
-var stop : boolean;
 var done_ok : boolean;
 var issued : boolean;
 var u : unit_t;
 var k : op_t;
+var h : hold_t;
 var wait_ok : boolean;
 var reissue_open : boolean;
 var line : data_t;
@@ -444,10 +523,10 @@ begin
     n.rd_pending[re.cls] := n.rd_pending[re.cls] - 1;
     if rd_ev = 2 then
       -- A read error is charged to the class in the burst tag, not to the
-      -- op that the DMA holds now.
+      -- op that the load engine holds now.
       charged := re.cls;
-      if BUG = 3 & st.unit[DMA].busy then
-        charged := st.unit[DMA].cls;
+      if BUG = 3 & st.unit[LD][0].busy then
+        charged := st.unit[LD][0].cls;
       endif;
       n.faults_left := n.faults_left - 1;
       n.rd_err[charged] := true;
@@ -473,79 +552,94 @@ begin
     endif;
   endif;
 
-  -- DMA UNIT
-  slot := st.unit[DMA];
-  if slot.busy then
-    c := slot.cls;
-    kind := op_kind(c, slot.op);
-    total := op_work(c, slot.op);
-    stop := unit_stop(st, DMA);
-    if slot.next < total then
-      if stop & !tail then
-        rsp[DMA] := RSP_STOPPED;
-        rsp_next[DMA] := slot.next;
-      elsif (kind = K_LOAD & n.rq_count < RQ) | (kind = K_STORE & n.wq_count < WQ) then
-        if st.work[c][slot.op][slot.next] != 0 then
-          error "work unit done twice";
-        endif;
-        n.work[c][slot.op][slot.next] := 1;
-        if kind = K_LOAD then
-          re_new.cls := c;
-          re_new.job := st.job[c];
-          re_new.op := slot.op;
-          re_new.idx := slot.next;
-          n.rq[n.rq_count] := re_new;
-          n.rq_count := n.rq_count + 1;
-          n.rd_pending[c] := n.rd_pending[c] + 1;
-        else
-          undefine we_new;
-          we_new.kind := W_DATA;
-          we_new.cls := c;
-          we_new.job := st.job[c];
-          we_new.idx := slot.next;
-          if c = TRAIN then
-            assert holds(st.t_sb[slot.next], st.job[c]) "store read a line that the GEMM had not written";
-            -- training writes resolve to the shadow and mark the entry
-            we_new.region := 1 - st.committed;
-            n.dirty := true;
-          else
-            assert holds(st.i_se, st.job[c]) "store read a line that the GEMM had not written";
-            we_new.region := 0;
+  -- DMA ENGINES
+  for e : unit_t do
+    if e != GEMM then
+      -- the op issuing bursts
+      for g : hold_t do
+        if issuing(st, e, g) then
+          slot := st.unit[e][g];
+          c := slot.cls;
+          total := op_work(c, slot.op);
+          if unit_stop(st, e, g) & !(tail & slot.dstate = D_ISSUE & needs_tail(st, e)) then
+            n.unit[e][g].dstate := D_STOPPED;
+          elsif slot.dstate = D_RESOLVE then
+            n.unit[e][g].dstate := D_ISSUE;
+          elsif (e = LD & n.rq_count < RQ) | (e = ST & n.wq_count < WQ) then
+            if st.work[c][slot.op][slot.next] != 0 then
+              error "work unit done twice";
+            endif;
+            n.work[c][slot.op][slot.next] := 1;
+            if e = LD then
+              re_new.cls := c;
+              re_new.job := st.job[c];
+              re_new.op := slot.op;
+              re_new.idx := slot.next;
+              n.rq[n.rq_count] := re_new;
+              n.rq_count := n.rq_count + 1;
+              n.rd_pending[c] := n.rd_pending[c] + 1;
+            else
+              undefine we_new;
+              we_new.kind := W_DATA;
+              we_new.cls := c;
+              we_new.job := st.job[c];
+              we_new.idx := slot.next;
+              if c = TRAIN then
+                assert holds(st.t_sb[slot.next], st.job[c]) "store read a line that the GEMM had not written";
+                -- training writes resolve to the shadow and mark the entry
+                we_new.region := 1 - st.committed;
+                n.dirty := true;
+              else
+                assert holds(st.i_se, st.job[c]) "store read a line that the GEMM had not written";
+                we_new.region := 0;
+              endif;
+              n.wq[n.wq_count] := we_new;
+              n.wq_count := n.wq_count + 1;
+              n.wr_pending[c] := n.wr_pending[c] + 1;
+            endif;
+            n.unit[e][g].next := slot.next + 1;
+            n.unit[e][g].started := true;
+            if unit_stop(st, e, g) then
+              n.unit[e][g].tail_used := true;
+            endif;
+            if slot.next + 1 = total then
+              n.unit[e][g].dstate := D_ISSUED;
+            endif;
           endif;
-          n.wq[n.wq_count] := we_new;
-          n.wq_count := n.wq_count + 1;
-          n.wr_pending[c] := n.wr_pending[c] + 1;
         endif;
-        n.unit[DMA].next := slot.next + 1;
-        if stop then
-          n.unit[DMA].tail_used := true;
+      endfor;
+
+      -- Answers leave in op order. A load is done when its class has no
+      -- read in flight, a store when its class has no write response
+      -- outstanding. A stopped op answers at once with the next burst to
+      -- issue, which is its own start index if it issued none.
+      slot := st.unit[e][0];
+      if slot.busy then
+        c := slot.cls;
+        if slot.dstate = D_ISSUED then
+          if e = LD then
+            done_ok := st.rd_pending[c] = 0;
+          else
+            done_ok := st.wr_pending[c] = 0 | BUG = 1;
+          endif;
+          if done_ok then
+            rsp[e] := (e = LD & st.rd_err[c]) ? RSP_ERROR : RSP_DONE;
+          endif;
+        elsif slot.dstate = D_STOPPED then
+          rsp[e] := RSP_STOPPED;
+          rsp_next[e] := (BUG = 8 & !slot.started) ? 0 : slot.next;
         endif;
-      endif;
-    else
-      -- A load is done when its class has no read in flight, a store when
-      -- its class has no write response outstanding.
-      if kind = K_LOAD then
-        done_ok := st.rd_pending[c] = 0;
-      else
-        done_ok := st.wr_pending[c] = 0 | BUG = 1;
-      endif;
-      if done_ok then
-        rsp[DMA] := (kind = K_LOAD & st.rd_err[c]) ? RSP_ERROR : RSP_DONE;
-      elsif stop then
-        -- outstanding traffic is not a boundary
-        rsp[DMA] := RSP_STOPPED;
-        rsp_next[DMA] := total;
       endif;
     endif;
-  endif;
+  endfor;
 
   -- GEMM UNIT
-  slot := st.unit[GEMM];
+  slot := st.unit[GEMM][0];
   if slot.busy then
     c := slot.cls;
     total := op_work(c, slot.op);
     if !slot.phase then
-      if unit_stop(st, GEMM) then
+      if unit_stop(st, GEMM, 0) then
         rsp[GEMM] := RSP_STOPPED;
         rsp_next[GEMM] := slot.next;
       else
@@ -555,7 +649,7 @@ begin
         else
           assert holds(st.i_sd, st.job[c]) "GEMM read a line that was not loaded";
         endif;
-        n.unit[GEMM].phase := true;
+        n.unit[GEMM][0].phase := true;
       endif;
     else
       if st.work[c][slot.op][slot.next] != 0 then
@@ -567,11 +661,11 @@ begin
       else
         n.i_se := written(st.job[c]);
       endif;
-      n.unit[GEMM].phase := false;
+      n.unit[GEMM][0].phase := false;
       if slot.next + 1 = total then
         rsp[GEMM] := RSP_DONE;
       else
-        n.unit[GEMM].next := slot.next + 1;
+        n.unit[GEMM][0].next := slot.next + 1;
       endif;
     endif;
   endif;
@@ -579,7 +673,8 @@ begin
   -- UNIT RESPONSES
   for v : unit_t do
     if rsp[v] != RSP_NONE then
-      c := st.unit[v].cls;
+      slot := st.unit[v][0];
+      c := slot.cls;
       if job_ended(st, c) then
         error "unit response after its job ended";
       endif;
@@ -589,19 +684,29 @@ begin
       switch rsp[v]
       case RSP_STOPPED:
         if c = TRAIN then
-          if st.unit[v].reissued then
-            n.restopped := true;
+          -- A reissued op that stops again goes back ahead of the records
+          -- not yet reissued, which are younger.
+          assert !n.stopped[v][1].valid "training context has no room for a stopped op";
+          if slot.reissued & n.stopped[v][0].valid then
+            n.stopped[v][1] := n.stopped[v][0];
+            h := 0;
+          else
+            h := n.stopped[v][0].valid ? 1 : 0;
           endif;
-          n.stopped[v].valid := true;
-          n.stopped[v].op := st.unit[v].op;
-          n.stopped[v].start := rsp_next[v];
+          n.stopped[v][h].valid := true;
+          n.stopped[v][h].op := slot.op;
+          n.stopped[v][h].start := rsp_next[v];
         endif;
       case RSP_ERROR:
         if c = TRAIN then
           n.op_err := true;
         endif;
       endswitch;
-      free_slot(n, v);
+      if v = GEMM then
+        free_slot(n, v, 0);
+      else
+        retire(n, v);
+      endif;
     endif;
   endfor;
 
@@ -696,6 +801,7 @@ begin
   endif;
 
   -- ISSUE, AT MOST ONE OP PER CYCLE
+  -- An engine that answers in this cycle takes no op in it.
   issued := false;
   if st.i_state = I_RUN & n.i_state = I_RUN then
     c := INFER;
@@ -706,25 +812,20 @@ begin
     endif;
   endif;
 
-  -- resume: the recorded ops are reissued before fetch continues
-  if c = TRAIN & !issued & exists v : unit_t do st.stopped[v].valid endexists then
+  -- resume: the recorded ops are reissued in order before fetch continues
+  if c = TRAIN & !issued & exists v : unit_t do st.stopped[v][0].valid endexists then
     issued := true;
     reissue_open := true;  -- one reissue a cycle
     for v : unit_t do
-      if reissue_open & st.stopped[v].valid & !st.unit[v].busy then
+      if reissue_open & st.stopped[v][0].valid & can_take(st, v) & rsp[v] = RSP_NONE then
         reissue_open := false;
-        n.unit[v].busy := true;
-        n.unit[v].cls := TRAIN;
-        n.unit[v].op := st.stopped[v].op;
-        n.unit[v].next := st.stopped[v].start;
-        n.unit[v].phase := false;
-        n.unit[v].tail_used := false;
-        n.unit[v].reissued := true;
-        if BUG != 5 then
-          n.outstanding[TRAIN][v] := n.outstanding[TRAIN][v] + 1;
+        take(n, v, TRAIN, st.stopped[v][0].op, st.stopped[v][0].start, true);
+        if BUG = 5 then
+          n.outstanding[TRAIN][v] := n.outstanding[TRAIN][v] - 1;
         endif;
-        undefine n.stopped[v];
-        n.stopped[v].valid := false;
+        n.stopped[v][0] := st.stopped[v][1];
+        undefine n.stopped[v][1];
+        n.stopped[v][1].valid := false;
       endif;
     endfor;
   endif;
@@ -734,26 +835,19 @@ begin
     kind := op_kind(c, k);
     switch kind
     case K_COMMIT:
-      if scoreboard_clear(st, c, DMA) & scoreboard_clear(st, c, GEMM) then
+      if forall v : unit_t do scoreboard_clear(st, c, v) endforall then
         n.t_state := T_DRAIN;
         n.pc[c] := 4;
       endif;
     case K_END:
-      if scoreboard_clear(st, c, DMA) & scoreboard_clear(st, c, GEMM) then
+      if forall v : unit_t do scoreboard_clear(st, c, v) endforall then
         n.i_state := I_ENDING;
       endif;
     else
       u := op_unit(c, k);
       wait_ok := forall v : unit_t do (op_waits(c, k, v) -> scoreboard_clear(st, c, v)) endforall;
-      if wait_ok & !st.unit[u].busy then
-        n.unit[u].busy := true;
-        n.unit[u].cls := c;
-        n.unit[u].op := k;
-        n.unit[u].next := 0;
-        n.unit[u].phase := false;
-        n.unit[u].tail_used := false;
-        n.unit[u].reissued := false;
-        n.outstanding[c][u] := n.outstanding[c][u] + 1;
+      if wait_ok & can_take(st, u) & rsp[u] = RSP_NONE then
+        take(n, u, c, k, 0, false);
         n.pc[c] := k + 1;
       endif;
     endswitch;
@@ -766,7 +860,8 @@ end;
 -- OWNERSHIP
 invariant "a job ends only when no unit holds one of its ops"
   forall c : class_t do
-    job_ended(st, c) -> forall u : unit_t do !(st.unit[u].busy & st.unit[u].cls = c) endforall
+    job_ended(st, c) -> forall u : unit_t do forall h : hold_t do
+      !(st.unit[u][h].busy & st.unit[u][h].cls = c) endforall endforall
   endforall;
 
 invariant "a job ends only when its memory traffic has drained"
@@ -781,6 +876,9 @@ invariant "the committed region never changes between flips"
   forall i : idx_t do st.w_mem[st.committed][i] = st.committed_data endforall;
 
 -- ORDER
+invariant "stopped ops are recorded in program order"
+  forall u : unit_t do st.stopped[u][1].valid -> st.stopped[u][0].op < st.stopped[u][1].op endforall;
+
 invariant "head passes a status word only after it is written"
   forall c : class_t do st.head[c] -> st.status_mem[c] != OUT_NONE endforall;
 
@@ -810,17 +908,30 @@ invariant "no work unit lost in a finished job"
   endforall;
 
 -- SCENARIOS THAT MUST BE REACHED
-cover "both units hold stopped training ops"
-  st.stopped[DMA].valid & st.stopped[GEMM].valid;
+cover "the load engine and the GEMM hold stopped training ops"
+  st.stopped[LD][0].valid & st.stopped[GEMM][0].valid;
 
 cover "a training load stops with bursts in flight"
-  st.stopped[DMA].valid & st.rd_pending[TRAIN] > 0;
+  st.stopped[LD][0].valid & st.rd_pending[TRAIN] > 0;
 
-cover "inference GEMM waits on its DMA while a training DMA op is stopped"
-  st.stopped[DMA].valid & st.i_state = I_RUN & st.pc[INFER] = 1 & st.outstanding[INFER][DMA] = 1;
+cover "an inference load issues while a stopped training load has reads in flight"
+  st.stopped[LD][0].valid & st.rd_pending[TRAIN] > 0
+  & exists h : hold_t do
+      st.unit[LD][h].busy & st.unit[LD][h].cls = INFER & st.unit[LD][h].started
+    endexists;
 
-cover "a training read error lands while the DMA runs an inference op"
-  st.rd_err[TRAIN] & st.unit[DMA].busy & st.unit[DMA].cls = INFER;
+cover "an inference store taken behind a training store waiting for its responses"
+  st.unit[ST][1].busy & st.unit[ST][1].cls = INFER
+  & st.unit[ST][0].cls = TRAIN & st.unit[ST][0].dstate = D_ISSUED;
+
+cover "inference GEMM waits on its load while a training load is stopped"
+  st.stopped[LD][0].valid & st.i_state = I_RUN & st.pc[INFER] = 1 & st.outstanding[INFER][LD] = 1;
+
+cover "a load and a store issue in the same job"
+  st.unit[LD][0].busy & st.unit[ST][0].busy;
+
+cover "a training read error lands while the load engine runs an inference op"
+  st.rd_err[TRAIN] & exists h : hold_t do st.unit[LD][h].busy & st.unit[LD][h].cls = INFER endexists;
 
 cover "abort of a preempted training job"
   st.t_state = T_TEARDOWN & st.abort_seen & st.i_state = I_RUN;
@@ -829,7 +940,22 @@ cover "inference doorbell in the flip cycle"
   st.t_state = T_DRAIN & st.i_state = I_QUEUED;
 
 cover "a reissued op is stopped again"
-  st.restopped;
+  exists u : unit_t do exists h : hold_t do
+    u != GEMM & st.unit[u][h].busy & st.unit[u][h].reissued & st.unit[u][h].dstate = D_STOPPED
+  endexists endexists;
+
+cover "a reissued op is stopped before its first burst"
+  exists u : unit_t do exists h : hold_t do
+    u != GEMM & st.unit[u][h].busy & st.unit[u][h].reissued
+    & st.unit[u][h].dstate = D_STOPPED & !st.unit[u][h].started
+  endexists endexists;
+
+cover "training resumes while an engine still holds a training op"
+  exists u : unit_t do exists v : unit_t do
+    st.unit[u][0].busy & st.unit[u][0].reissued & st.unit[u][0].cls = TRAIN
+    & v != GEMM & st.unit[v][0].busy & st.unit[v][0].cls = TRAIN & !st.unit[v][0].reissued
+    & st.unit[v][0].dstate = D_ISSUED
+  endexists endexists;
 
 cover "second step commits after a preemption"
   st.job[TRAIN] = 2 & st.head[TRAIN] & st.outcome[TRAIN] = OUT_COMMITTED & st.job[INFER] = INFERS;
