@@ -925,8 +925,10 @@ scratchpad banks were not changed on purpose, since every test reads
 through them.
 
 The macro build compiles its C++ without optimization, because its three
-tests run only about 15,000 cycles in all. It took 80 s to build on a busy
-machine, and the three tests run in a few seconds.
+tests run only about 15,000 cycles in all. ``make -C dv/tb build MACROS=1``
+took 80 s with the machine's load average near 4, and
+``make -C dv/tb run MACROS=1`` took 1.9 minutes, build included, with the
+load near 15 (3 passed).
 
 Running
 -------
