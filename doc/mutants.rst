@@ -92,7 +92,11 @@ DMA and version table rows name took 190 s to build at -O2 and 4 s to run
 (``make -C dv/unit/dma build`` and ``run``), which is what a row did
 before. With the launcher, ``scripts/mutants.py run --units tvt --jobs 1``
 ran the six version table rows in 321 s, 30 to 75 s a row, of which 29 to
-61 s was the build. The other benches' rows were not timed.
+61 s was the build. The vector unit testbench, which builds both builds,
+took 193 s to build at -O2 and 15 s to run, and row 1 took 132 s with the
+launcher, 128 s of it the build. The GEMM, command processor and
+scratchpad rows and the eqy proofs were not timed, and neither was a whole
+``make mutants``.
 
 Equivalent rows
 ---------------
