@@ -30,7 +30,11 @@ Their ids and lines are never drawn again.
 A row whose old text moved to another line of its file, with nothing else
 changed, follows it: ``scripts/mutants.py renumber`` sets the row's line to
 the one line that now holds the text. Rows 1, 6, 10, 13, 15 and 25 moved
-this way and were run again at their new lines.
+this way and were run again at their new lines. The version table's entry
+count parameter moved rows 3, 8, 11, 14, 19 and 34. The old text of row 3
+also stands on the field-write line of its file, so its line was set by
+hand to the version-bit update that it was drawn on. All six were killed
+again at their new lines.
 
 The operators, in the order they are tried:
 
@@ -74,6 +78,25 @@ A row that is killed or proved equivalent passes. A row fails when it
 survives its testbench, is not proved, does not build, no longer finds its
 line, or runs past the wall-clock limit of 30 minutes for one step. A
 wall-clock limit is never counted as a kill.
+
+A row builds its bench from scratch for one short run, so the script
+compiles the bench's C++ through the coverage builds' launcher
+(``dv/coverage/compile.sh``: -O1, and -O0 for the cold half) instead of at
+the benches' own -O2. Rows start longest first: the eqy proofs, then the
+vector unit, GEMM, command processor, DMA and scratchpad rows. Each result
+line gives the row's wall time and the last lines the time of the whole run.
+
+We measured one bench's rows both ways on the shared 8-core machine, one
+build at a time, with its load average near 15. The DMA testbench that the
+DMA and version table rows name took 190 s to build at -O2 and 4 s to run
+(``make -C dv/unit/dma build`` and ``run``), which is what a row did
+before. With the launcher, ``scripts/mutants.py run --units tvt --jobs 1``
+ran the six version table rows in 321 s, 30 to 75 s a row, of which 29 to
+61 s was the build. The vector unit testbench, which builds both builds,
+took 193 s to build at -O2 and 15 s to run, and row 1 took 132 s with the
+launcher, 128 s of it the build. The GEMM, command processor and
+scratchpad rows and the eqy proofs were not timed, and neither was a whole
+``make mutants``.
 
 Equivalent rows
 ---------------
@@ -185,7 +208,7 @@ unit rows take longest, because its testbench builds and runs both builds.
    * - 3
      - tvt
      - control
-     - ``rtl/tvt/snr_tvt.sv:352``
+     - ``rtl/tvt/snr_tvt.sv:378``
      - ``if (prog_apply) begin``
      - ``if (!(prog_apply)) begin``
      - killed
@@ -213,7 +236,7 @@ unit rows take longest, because its testbench builds and runs both builds.
    * - 8
      - tvt
      - control
-     - ``rtl/tvt/snr_tvt.sv:304``
+     - ``rtl/tvt/snr_tvt.sv:330``
      - ``assign respond = (state_q == S_RESOLVE) || ((state_q == S_SCAN) && scan_done && !scan_prog_q);``
      - ``assign respond = (state_q != S_RESOLVE) || ((state_q == S_SCAN) && scan_done && !scan_prog_q);``
      - killed
@@ -234,7 +257,7 @@ unit rows take longest, because its testbench builds and runs both builds.
    * - 11
      - tvt
      - control
-     - ``rtl/tvt/snr_tvt_scan.sv:154``
+     - ``rtl/tvt/snr_tvt_scan.sv:156``
      - ``if (probe_en[p] && s2_use1_q[l] && probe_lo[p] < s2_hi1_q[l] && s2_lo1_q[l] < probe_hi[p]) begin``
      - ``if (probe_en[p] || s2_use1_q[l] && probe_lo[p] < s2_hi1_q[l] && s2_lo1_q[l] < probe_hi[p]) begin``
      - killed
@@ -255,7 +278,7 @@ unit rows take longest, because its testbench builds and runs both builds.
    * - 14
      - tvt
      - control
-     - ``rtl/tvt/snr_tvt_scan.sv:134``
+     - ``rtl/tvt/snr_tvt_scan.sv:136``
      - ``if (s1_valid_q) begin``
      - ``if (!(s1_valid_q)) begin``
      - killed
@@ -283,7 +306,7 @@ unit rows take longest, because its testbench builds and runs both builds.
    * - 19
      - tvt
      - data
-     - ``rtl/tvt/snr_tvt.sv:77``
+     - ``rtl/tvt/snr_tvt.sv:80``
      - ``assign prog_versioned = (prog_q.kind == TT_KIND_VERSIONED);``
      - ``assign prog_versioned = (prog_q.kind != TT_KIND_VERSIONED);``
      - killed
@@ -360,7 +383,7 @@ unit rows take longest, because its testbench builds and runs both builds.
    * - 34
      - tvt
      - control
-     - ``rtl/tvt/snr_tvt.sv:107``
+     - ``rtl/tvt/snr_tvt.sv:131``
      - ``assign tt_dma_req_ready = live_q && (state_q == S_IDLE) && !prog_pending_q;``
      - ``assign tt_dma_req_ready = live_q && (state_q != S_IDLE) && !prog_pending_q;``
      - killed

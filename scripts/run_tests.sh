@@ -9,20 +9,38 @@ out_dir=$(realpath -m "${1:-build/test}")
 jobs=${2:-2}
 mkdir -p "$out_dir"
 
-mapfile -t benches < <(ls -d dv/model/Makefile dv/py/Makefile dv/step/Makefile dv/unit/*/Makefile dv/tb/Makefile 2>/dev/null | xargs -r -n1 dirname)
+# The top-level benches take longest to build, so they start first and the
+# short ones fill the other slots. The second top-level build runs its tests
+# on the ASAP7 macro models.
+benches=()
+for makefile in dv/tb/Makefile dv/unit/vec/Makefile dv/unit/gemm/Makefile dv/unit/cp/Makefile \
+  dv/model/Makefile dv/py/Makefile dv/step/Makefile dv/unit/*/Makefile; do
+  dir=$(dirname "$makefile")
+  if [ -f "$makefile" ] && [[ ! " ${benches[*]} " =~ " $dir " ]]; then
+    benches+=("$dir")
+  fi
+done
 if [ ${#benches[@]} -eq 0 ]; then
   echo "test: no testbench found under dv/unit or dv/tb"
   echo "0 passed, 1 failed"
   exit 1
 fi
+if [ "${benches[0]}" = dv/tb ]; then
+  benches=(dv/tb "dv/tb MACROS=1" "${benches[@]:1}")
+fi
 
 run_one() {
-  local dir=$1 out_dir=$2
+  local dir=${1%% *} out_dir=$2
+  local args=()
+  read -ra args <<<"${1#"$dir"}"
   local name=${dir#dv/}
   name=${name//\//_}
+  if [ ${#args[@]} -gt 0 ]; then
+    name=${name}_$(printf '%s' "${args[*]%%=*}" | tr 'A-Z ' 'a-z_')
+  fi
   local log=$out_dir/$name.log
   local start=$SECONDS status=0
-  make --no-print-directory -C "$dir" run BUILD_DIR="$out_dir/$name" >"$log" 2>&1 || status=$?
+  make --no-print-directory -C "$dir" run BUILD_DIR="$out_dir/$name" "${args[@]}" >"$log" 2>&1 || status=$?
   local counts passed=0 failed=0
   counts=$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1 | grep -oE '[0-9]+ passed, [0-9]+ failed')
   if [ -n "$counts" ]; then
@@ -36,9 +54,9 @@ run_one() {
     failed=1
   fi
   if [ $status -eq 0 ]; then
-    echo "PASS $dir $passed passed, $failed failed ($((SECONDS - start)) s)"
+    echo "PASS $1 $passed passed, $failed failed ($((SECONDS - start)) s)"
   else
-    echo "FAIL $dir $passed passed, $failed failed ($((SECONDS - start)) s), log $log"
+    echo "FAIL $1 $passed passed, $failed failed ($((SECONDS - start)) s), log $log"
     tail -n 20 "$log" | sed 's/^/  | /'
   fi
 }
@@ -51,6 +69,6 @@ failed=0
 while read -r p f; do
   passed=$((passed + p))
   failed=$((failed + f))
-done < <(sed -nE 's/^(PASS|FAIL) [^ ]+ ([0-9]+) passed, ([0-9]+) failed.*/\2 \3/p' "$summary")
+done < <(sed -nE 's/^(PASS|FAIL) .* ([0-9]+) passed, ([0-9]+) failed.*/\2 \3/p' "$summary")
 echo "$passed passed, $failed failed"
 ! grep -q '^FAIL' "$summary"
