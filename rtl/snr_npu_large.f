@@ -55,6 +55,7 @@ vec/snr_vec.sv
 vec/snr_vec_ctrl.sv
 vec/snr_vec_lane.sv
 vec/snr_vec_mul.sv
+vec/snr_vec_look.sv
 vec/snr_vec_norm.sv
 vec/snr_vec_rd.sv
 vec/snr_vec_red.sv

@@ -90,10 +90,36 @@ module snr_vec_chk
   // LANE ISSUE
   a_issue_lines :
   assert property (snr_vec.u_seq.issue |-> snr_vec.u_seq.lines_ok);
-  a_norm_room :
-  assert property (snr_vec.red_result_valid |-> snr_vec.u_norm.queue_in_ready);
   a_take_ready :
   assert property (snr_vec.norm_take |-> snr_vec.norm_ready[snr_vec.norm_take_slot]);
+
+  // PHASE ORDER
+  // The lane walk starts a group only after the read walk has, and stops
+  // where it stopped.
+  a_walk_follows :
+  assert property (snr_vec.u_seq.walk_started <= snr_vec.u_rd.lead_started);
+  a_walk_stop_same :
+  assert property (snr_vec.u_seq.walk_stopped |->
+                   snr_vec.u_rd.lead_stopped && (snr_vec.u_seq.walk_stop_row == snr_vec.u_rd.walk_stop_row));
+  a_walk_pass_range :
+  assert property (snr_vec.u_seq.walk_valid |-> (snr_vec.u_seq.walk_pass <= fn_last_pass(snr_vec.fn)));
+
+  // PER-ROW MATH
+  // A slot gets its next scalars only after its row took the last ones,
+  // so a slot is never reused by a row sixteen later while still in use.
+  a_slot_free :
+  assert property (snr_vec.u_norm.counts |-> !snr_vec.u_norm.ready_q[snr_vec.u_norm.late.tag.slot]);
+  a_rstd_room :
+  assert property (snr_vec.rstd_valid |-> snr_vec.rstd_ready);
+  a_rstd_credit :
+  assert property (32'(snr_vec.u_seq.rstd_used_q) <= RSTD_DEPTH);
+  a_rstd_credit_covers :
+  assert property (32'(snr_vec.u_wasm.rstd_count) <= 32'(snr_vec.u_seq.rstd_used_q));
+  a_mul_latency :
+  assert property ((snr_vec.u_norm.u_mul.LATENCY == snr_vec.u_norm.MUL_LAT) &&
+                   (snr_vec.u_norm.u_look.u_mul.LATENCY == snr_vec.u_norm.u_look.MUL_LAT));
+  a_rstd_line_held :
+  assert property (snr_vec.load_write |-> (snr_vec.fn == VEC_LN_BWD));
 
   // ROW ACCUMULATORS
   // Each add is checked one bit wider, so a wrap would show as a changed sign.
@@ -135,8 +161,8 @@ module snr_vec_chk
                    snr_vec.u_tables.valid_q[snr_vec.cls][snr_vec.c0[1:0]][snr_vec.u_tables.active_q[snr_vec.cls][snr_vec.c0[1:0]]]);
   a_norm_header :
   assert property (snr_vec.norm_tbl_ce |->
-                   (snr_vec.u_norm.hdr_q == ((snr_vec.fn == VEC_LN_FWD) ? snr_vec.hdr[TBL_RSQRT]
-                                                                        : snr_vec.hdr[TBL_RECIP])));
+                   (snr_vec.u_norm.u_look.hdr_q == ((snr_vec.fn == VEC_LN_FWD) ? snr_vec.hdr[TBL_RSQRT]
+                                                                               : snr_vec.hdr[TBL_RECIP])));
 
 endmodule
 

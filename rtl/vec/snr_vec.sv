@@ -76,8 +76,9 @@ module snr_vec
   // LINE HOLDS
   logic        [ NUM_HOLDS-1:0][  LINE_BITS-1:0]       hold_line;
   logic        [ NUM_HOLDS-1:0]                        hold_full;
-  logic        [           2:0]                        seq_hold_free;
-  logic                                                norm_line_free;
+  logic        [           3:0]                        seq_hold_free;
+  logic        [          15:0]                        lead_started;
+  logic                                                lead_stopped;
   logic                                                tbl_line_free;
   logic        [           6:0]                        image_lines;
 
@@ -94,6 +95,11 @@ module snr_vec
 
   // ROW SCALARS
   vec_scalar_t [ ROW_SLOTS-1:0]                        scalar;
+  logic                                                load_write;
+  logic        [    SLOT_W-1:0]                        load_slot;
+  q_t                                                  load_rstd;
+  logic                                                load_sat;
+  logic                                                rstd_pop;
   vec_scalar_t                                         scalar_s1;
   vec_scalar_t                                         scalar_s4;
   vec_scalar_t                                         scalar_s10;
@@ -236,6 +242,9 @@ module snr_vec
       .base        ({row_base[4], row_base[2:0]}),
       .pitch       ({row_pitch[4], row_pitch[2:0]}),
       .tload_lines (image_lines),
+      .stop        (stop),
+      .lead_started(lead_started),
+      .lead_stopped(lead_stopped),
       .rd_req_valid(vec_spad_r_req_valid),
       .rd_req_ready(spad_vec_r_req_ready),
       .rd_req      (vec_spad_r_req),
@@ -243,7 +252,7 @@ module snr_vec
       .rd_rsp_data (spad_vec_r_rsp_data),
       .hold_line   (hold_line),
       .hold_full   (hold_full),
-      .hold_free   ({tbl_line_free || norm_line_free, seq_hold_free}),
+      .hold_free   ({tbl_line_free || seq_hold_free[HOLD_LINE], seq_hold_free[2:0]}),
       .idle        (rd_idle)
   );
 
@@ -261,9 +270,12 @@ module snr_vec
       .causal         (causal),
       .c1             (c1),
       .in_fmt         (fmt[2:0]),
-      .stop           (stop),
-      .hold_line      (hold_line[2:0]),
-      .hold_full      (hold_full[2:0]),
+      .rstd_fmt       (fmt[4]),
+      .rstd_frac      (frac[4]),
+      .lead_started   (lead_started),
+      .lead_stopped   (lead_stopped),
+      .hold_line      (hold_line),
+      .hold_full      ({hold_full[HOLD_LINE] && !tload, hold_full[2:0]}),
       .hold_free      (seq_hold_free),
       .norm_ready     (norm_ready),
       .norm_zero      (norm_zero),
@@ -271,6 +283,11 @@ module snr_vec
       .norm_error_slot(norm_error_slot),
       .norm_take      (norm_take),
       .norm_take_slot (norm_take_slot),
+      .rstd_write     (load_write),
+      .rstd_slot      (load_slot),
+      .rstd_value     (load_rstd),
+      .rstd_sat       (load_sat),
+      .rstd_pop       (rstd_pop),
       .adv            (adv),
       .lane_valid     (lane_valid),
       .lane_pass      (lane_pass),
@@ -307,6 +324,7 @@ module snr_vec
         .hdr_gelu  (hdr[TBL_GELU]),
         .base_exp  (ram_base[TBL_EXP]),
         .base_gelu (ram_base[TBL_GELU]),
+        .c0        (c0),
         .scalar_s1 (scalar_s1),
         .scalar_s4 (scalar_s4),
         .scalar_s10(scalar_s10),
@@ -369,16 +387,14 @@ module snr_vec
       .fn          (fn),
       .c0          (c0),
       .c1          (c1),
-      .rstd_fmt    (fmt[4]),
-      .rstd_frac   (frac[4]),
       .hdr_recip   (hdr[TBL_RECIP]),
       .hdr_rsqrt   (hdr[TBL_RSQRT]),
       .result_valid(red_result_valid),
       .result      (red_result),
       .result_slot (red_result_slot),
-      .line_full   (hold_full[HOLD_LINE] && !tload),
-      .line        (hold_line[HOLD_LINE]),
-      .line_free   (norm_line_free),
+      .load_write  (load_write),
+      .load_slot   (load_slot),
+      .load_rstd   (load_rstd),
       .take        (norm_take),
       .take_slot   (norm_take_slot),
       .scalar      (scalar),
@@ -420,6 +436,7 @@ module snr_vec
       .rstd_ready  (rstd_ready),
       .rstd_value  (rstd_value),
       .rstd_sat    (rstd_sat),
+      .rstd_pop    (rstd_pop),
       .wr_req_valid(vec_spad_w_req_valid),
       .wr_req_ready(spad_vec_w_req_ready),
       .wr_req      (vec_spad_w_req),
@@ -427,7 +444,7 @@ module snr_vec
   );
 
   // STATUS
-  assign sat_seen  = (adv && |(out_valid & out_sat)) || norm_sat || rstd_sat || loss_clamp;
+  assign sat_seen  = (adv && |(out_valid & out_sat)) || norm_sat || rstd_sat || load_sat || loss_clamp;
   assign pipe_idle = !seq_busy && red_idle && norm_idle && wasm_idle;
 
   // Lanes run in lockstep, so lane 0 speaks for the taps and the outputs.

@@ -15,6 +15,7 @@ module snr_vec_lane
     input  tbl_hdr_t                            hdr_gelu,
     input  logic        [            1:0]       base_exp,   // class and bank of the latched images
     input  logic        [            1:0]       base_gelu,
+    input  q_t                                  c0,
     input  vec_scalar_t                         scalar_s1,   // scalars of the row at each stage that reads them
     input  vec_scalar_t                         scalar_s4,
     input  vec_scalar_t                         scalar_s10,
@@ -128,15 +129,15 @@ module snr_vec_lane
       VEC_ADD: pre_sum = sat32(80'(u_s1[0]) + 80'(u_s1[1]));
       VEC_SUB, VEC_MSE: pre_sum = sat32(80'(u_s1[0]) - 80'(u_s1[1]));
       VEC_SMAX_FWD: begin
-        pre_sum    = sat32(80'(u_s1[0]) - 80'(scalar_s1.smax_max));
+        pre_sum    = sat32(80'(u_s1[0]) - 80'(scalar_s1.offset));
         pre_counts = (pass_q[1] != 2'd0);
       end
       VEC_SMAX_BWD: begin
-        pre_sum    = sat32(80'(u_s1[1]) - 80'(scalar_s1.smax_g));
+        pre_sum    = sat32(80'(u_s1[1]) - 80'(scalar_s1.offset));
         pre_counts = (pass_q[1] == 2'd1);
       end
       VEC_LN_FWD: begin
-        pre_sum    = sat32(80'(u_s1[0]) - 80'(scalar_s1.ln_mean));
+        pre_sum    = sat32(80'(u_s1[0]) - 80'(scalar_s1.offset));
         pre_counts = (pass_q[1] != 2'd0);
       end
       default: begin
@@ -250,7 +251,7 @@ module snr_vec_lane
       xa_s5   <= u_s4[0];
       ya_s5   <= u_s4[1];
       xb_s5   <= u_s4[2];
-      yb_s5   <= scalar_s4.ln_m2;
+      yb_s5   <= scalar_s4.factor;
       adda_s5 <= '0;
       addb_s5 <= '0;
       sha_s5  <= SH16;
@@ -271,10 +272,10 @@ module snr_vec_lane
           shb_s5  <= 7'(hdr.shift);
           ovr_s5  <= tbl_ovr_s4;
         end
-        VEC_SCALE: ya_s5 <= scalar_s4.c0;
+        VEC_SCALE: ya_s5 <= c0;
         VEC_MSE: begin
           xa_s5  <= pre_s4;
-          ya_s5  <= scalar_s4.c0;
+          ya_s5  <= c0;
           xb_s5  <= pre_s4;
           yb_s5  <= pre_s4;
           shb_s5 <= '0;
@@ -287,8 +288,8 @@ module snr_vec_lane
         VEC_LN_FWD: begin
           xa_s5 <= pre_s4;
           if (pass_q[4] == 2'd2) begin
-            ya_s5  <= scalar_s4.ln_t;
-            sha_s5 <= 7'(scalar_s4.ln_shift);
+            ya_s5  <= scalar_s4.factor;
+            sha_s5 <= 7'(scalar_s4.shift);
           end else begin
             ya_s5 <= pre_s4;
           end
@@ -452,7 +453,7 @@ module snr_vec_lane
 
   assign ln_bwd_out_s10 = is_fn(fn, VEC_LN_BWD) && (pass_q[10] == 2'd1);
   assign ln_bwd_out_s11 = is_fn(fn, VEC_LN_BWD) && (pass_q[11] == 2'd1);
-  assign mid1_sum = sat32(80'(a_s10) - 80'(scalar_s10.ln_m1));
+  assign mid1_sum = sat32(80'(a_s10) - 80'(scalar_s10.offset));
   assign mid2_sum = sat32(80'(mid_s11) - 80'(b_s11));
   assign sat_raw[11] = ln_bwd_out_s10 && mid1_sum[32];
   assign sat_raw[12] = ln_bwd_out_s11 && mid2_sum[32];
@@ -480,7 +481,7 @@ module snr_vec_lane
       yc_s13 <= side_s12.u2;
       case (fn)
         VEC_SMAX_FWD: begin
-          yc_s13 <= scalar_s12.smax_recip;
+          yc_s13 <= scalar_s12.scale;
         end
         VEC_LN_FWD: begin
           xc_s13 <= side_s12.u1;
@@ -488,7 +489,7 @@ module snr_vec_lane
         end
         VEC_LN_BWD: begin
           if (pass_q[12] == 2'd1) begin
-            xc_s13 <= scalar_s12.ln_rstd;
+            xc_s13 <= scalar_s12.scale;
             yc_s13 <= mid_s12;
           end
         end
@@ -519,7 +520,7 @@ module snr_vec_lane
     tail_in.res1 = table_gelu ? b_s12 : a_s12;
     tail_in.g    = a_s12;
     tail_in.beta = side_s12.u2;
-    tail_in.shc  = 7'(scalar_s12.smax_shift);
+    tail_in.shc  = 7'(scalar_s12.shift);
     if (is_fn(fn, VEC_ADD) || is_fn(fn, VEC_SUB) || is_fn(fn, VEC_CONVERT)) begin
       tail_in.res0 = side_s12.pre;
     end

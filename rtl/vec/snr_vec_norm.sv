@@ -1,4 +1,4 @@
-// Per-row scalar math: max, sums, mean and variance, and the normalized reciprocal and rsqrt lookups.
+// Per-row scalar math, one row result a cycle: max, sums, mean, variance and the normalized lookups.
 module snr_vec_norm
   import snr_pkg::*;
   import snr_vec_pkg::*;
@@ -9,18 +9,16 @@ module snr_vec_norm
     input vec_fn_e fn,
     input q_t c0,
     input logic [31:0] c1,
-    input logic [1:0] rstd_fmt,  // r4 of LayerNorm backward
-    input logic [7:0] rstd_frac,
     input tbl_hdr_t hdr_recip,
     input tbl_hdr_t hdr_rsqrt,
     // row reductions
     input logic result_valid,
     input red_result_t result,
     input logic [SLOT_W-1:0] result_slot,
-    // rstd line of LayerNorm backward
-    input logic line_full,
-    input logic [LINE_BITS-1:0] line,
-    output logic line_free,
+    // rstd of LayerNorm backward, loaded at issue
+    input logic load_write,
+    input logic [SLOT_W-1:0] load_slot,
+    input q_t load_rstd,
     // lane side
     input logic take,  // the pass that needs the scalars has started
     input logic [SLOT_W-1:0] take_slot,
@@ -33,7 +31,7 @@ module snr_vec_norm
     output logic tbl_ce,
     output logic [5:0] tbl_addr,
     input logic [63:0] tbl_rdata,
-    // rstd store of LayerNorm forward
+    // rstd store of LayerNorm forward, with room reserved at issue
     output logic rstd_valid,
     input logic rstd_ready,
     output q_t rstd_value,
@@ -41,78 +39,94 @@ module snr_vec_norm
     output logic idle
 );
 
-  typedef enum logic [3:0] {
-    N_IDLE,
-    N_START,
-    N_MUL,
-    N_VAR,
-    N_LOOK,
-    N_RSTD,
-    N_PUSH,
-    N_LINE
-  } norm_state_e;
+  typedef enum logic [2:0] {
+    K_MAX,   // softmax pass 0
+    K_SUM,   // softmax pass 1
+    K_G,     // softmax backward pass 0
+    K_MEAN,  // LayerNorm pass 0
+    K_VAR,   // LayerNorm pass 1
+    K_BWD    // LayerNorm backward pass 0
+  } kind_e;
 
   localparam int unsigned MUL_A_W = 48;
   localparam int unsigned MUL_B_W = 33;
-  localparam int unsigned LOOK_WAIT = 9;
+  localparam int unsigned MUL_LAT = 4;
+  localparam int unsigned LOOK_LAT = 10;
   localparam logic [47:0] V_LIMIT = 48'h7fff_ffff_ffff;  // 2^47 - 1
   localparam logic signed [SUM_ACC_W-1:0] V_LIMIT_WIDE = SUM_ACC_W'(V_LIMIT);
 
-  norm_state_e                       state_q;
-  red_result_t                       res_q;
-  logic        [                3:0] wait_q;
-  logic                              second_q;  // second product of LayerNorm backward
-  logic        [      ROW_SLOTS-1:0] ready_q;
-  logic        [      ROW_SLOTS-1:0] zero_q;
-  logic                              error_q;
-  logic        [         SLOT_W-1:0] error_slot_q;
-  q_t                                c0_q;
-  vec_scalar_t [      ROW_SLOTS-1:0] scalar_q;
-  logic        [         SLOT_W-1:0] slot;
-  logic        [                5:0] p_q;
-  logic signed [                4:0] h_q;
-  q_t                                var_q;
-  q_t                                look_x_q;
-
-  // ROW RESULT QUEUE
-  // Each row of a group can have one pass result waiting, because its next
-  // pass needs the scalars that the result gives.
+  // Every stage carries its row's slot, kind and flags beside its valid bit.
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
-    red_result_t       result;
-  } queue_entry_t;
+    kind_e             kind;
+    logic              equal;  // all elements equal, mean = x_0
+    logic              zero;   // softmax S <= 0
+    logic              sat;
+    logic              err;    // LayerNorm v <= 0
+  } tag_t;
 
-  logic         queue_in_ready;
-  logic         queue_valid;
-  logic         queue_pop;
-  queue_entry_t queue_data;
-  logic [SLOT_W-1:0] slot_q;
-  logic [$clog2(ROW_SLOTS+1)-1:0] queue_count;
+  // S1 ROW RESULT
+  kind_e       kind_in;
+  logic        sumb_over;
+  logic [47:0] sumb48;
+  logic [32:0] g_sat;
+  logic        v_over;
 
-  snr_fifo #(
-      .DEPTH(ROW_SLOTS),
-      .T    (queue_entry_t)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (result_valid),
-      .in_ready (queue_in_ready),
-      .in_data  ('{slot: result_slot, result: result}),
-      .out_valid(queue_valid),
-      .out_ready(queue_pop),
-      .out_data (queue_data),
-      .count    (queue_count)
-  );
+  always_comb begin
+    kind_in = K_MAX;
+    case (fn)
+      VEC_SMAX_FWD: kind_in = (result.pass == 2'd0) ? K_MAX : K_SUM;
+      VEC_SMAX_BWD: kind_in = K_G;
+      VEC_LN_FWD:   kind_in = (result.pass == 2'd0) ? K_MEAN : K_VAR;
+      VEC_LN_BWD:   kind_in = K_BWD;
+      default:      ;
+    endcase
+  end
 
-  // A result after a LayerNorm error is dropped, so no later row gets its
-  // rstd written.
-  assign queue_pop = queue_valid && (state_q == N_IDLE);
-  assign slot      = slot_q;
+  // B of LayerNorm backward is clamped to 48 bits before the product.
+  assign sumb_over = (result.sum_b[SUMB_ACC_W-1:47] != '0) && (result.sum_b[SUMB_ACC_W-1:47] != '1);
+  assign sumb48 = sumb_over ? (result.sum_b[SUMB_ACC_W-1] ? 48'h8000_0000_0000 : 48'h7fff_ffff_ffff)
+                            : result.sum_b[47:0];
+  assign g_sat = sat32(result.sum_a);
+  assign v_over = (result.sum_a > V_LIMIT_WIDE);
 
-  // WIDE PRODUCT
-  logic signed [        MUL_A_W-1:0] mul_a_q;
+  logic                      v_s1;
+  tag_t                      tag_s1;
+  logic signed [MUL_A_W-1:0] mul_a_s1;
+  logic        [       47:0] b_s1;
+  logic        [       47:0] work_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_s1 <= 1'b0;
+    end else begin
+      v_s1 <= result_valid && !start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_valid) begin
+      tag_s1.slot  <= result_slot;
+      tag_s1.kind  <= kind_in;
+      tag_s1.equal <= (result.min == result.max);
+      tag_s1.zero  <= (result.sum_a <= 0);
+      tag_s1.err   <= 1'b0;
+      tag_s1.sat   <= ((kind_in == K_G) && g_sat[32]) || ((kind_in == K_VAR) && v_over) ||
+                      ((kind_in == K_BWD) && sumb_over);
+      mul_a_s1     <= ((kind_in == K_VAR) && v_over) ? V_LIMIT : result.sum_a[47:0];
+      b_s1         <= sumb48;
+      work_s1      <= result.sum_a[47:0];
+      case (kind_in)
+        K_MAX:   work_s1 <= 48'(signed'(result.max));
+        K_G:     work_s1 <= 48'(signed'(g_sat[31:0]));
+        K_MEAN:  work_s1 <= 48'(signed'(result.min));
+        default: ;
+      endcase
+    end
+  end
+
+  // S2-S5 PRODUCT WITH 1 / cols
   logic signed [MUL_A_W+MUL_B_W-1:0] mul_p;
-  logic        [               32:0] mul_rounded;
 
   snr_vec_mul #(
       .A_W(MUL_A_W),
@@ -120,407 +134,314 @@ module snr_vec_norm
   ) u_mul (
       .clk(clk),
       .en (1'b1),
-      .a  (mul_a_q),
+      .a  (mul_a_s1),
       .b  ({1'b0, c1}),
       .p  (mul_p)
   );
 
-  assign mul_rounded = sat32(rnd80(80'(mul_p), 7'd31));
-
-  // TABLE LOOKUP
-  tbl_hdr_t           hdr_q;
-  logic        [24:0] look_frac;
-  tbl_ovr_e           look_ovr;
-  q_t                 look_x_s2;
-  q_t                 look_d_q;
-  logic signed [25:0] look_f_q;  // fraction, below 2^25
-  q_t                 look_v_q;
-  logic        [ 6:0] look_sh_q;
-  tbl_ovr_e           look_ovr_q;
-  q_t                 look_ident_q;
-  logic signed [57:0] look_p;
-  logic signed [63:0] look_r_q;
-  logic        [32:0] look_sum;
-  q_t                 look_value;
-
-  // The header is taken at start to keep the function decode off the table
-  // address, which leaves the module unregistered. The op's function and
-  // latched banks hold from start to its answer.
-  always_ff @(posedge clk) begin
-    if (start) begin
-      hdr_q <= (fn == VEC_LN_FWD) ? hdr_rsqrt : hdr_recip;
-    end
-  end
-
-  snr_vec_tidx u_tidx (
-      .clk     (clk),
-      .en      (1'b1),
-      .x       (look_x_q),
-      .hdr     (hdr_q),
-      .ram_addr(tbl_addr),
-      .frac_q  (look_frac),
-      .ovr_q   (look_ovr),
-      .x_q     (look_x_s2)
-  );
-
-  assign tbl_ce = (state_q == N_LOOK);
-
-  // The lookup inputs stay still while the state waits, so the stages
-  // below need no valid bits.
-  always_ff @(posedge clk) begin
-    look_d_q     <= tbl_rdata[63:32];
-    look_f_q     <= {1'b0, look_frac};
-    look_v_q     <= tbl_rdata[31:0];
-    look_sh_q    <= 7'(hdr_q.shift);
-    look_ovr_q   <= look_ovr;
-    look_ident_q <= look_x_s2;
-    look_r_q     <= 64'(rnd80(80'(look_p), look_sh_q));
-  end
-
-  snr_vec_mul #(
-      .A_W(32),
-      .B_W(26)
-  ) u_look_mul (
-      .clk(clk),
-      .en (1'b1),
-      .a  (look_d_q),
-      .b  (look_f_q),
-      .p  (look_p)
-  );
-
-  always_comb begin
-    look_sum   = sat32(80'(look_r_q) + 80'(look_v_q));
-    look_value = look_sum[31:0];
-    case (look_ovr_q)
-      OVR_ZERO:  look_value = '0;
-      OVR_IDENT: look_value = look_ident_q;
-      default:   ;
-    endcase
-  end
-
-  // SOFTMAX NORMALIZATION
-  // q = floor(S * 2^(16 - p)) lies in [2^16, 2^17).
-  logic [47:0] sum48;
-  logic [ 5:0] sum_msb;
-  logic [47:0] sum_norm;
-
-  assign sum48 = res_q.sum_a[47:0];
-  assign sum_msb = msb48(sum48);
-  assign sum_norm = (sum_msb >= 6'd16) ? (sum48 >> (sum_msb - 6'd16)) : (sum48 << (6'd16 - sum_msb));
-
-  // LAYERNORM NORMALIZATION
-  // q = floor(v * 2^(-2h)) lies in [2^16, 2^18) with h = floor((p - 16) / 2).
-  logic        [32:0] v_sum;
-  logic        [ 5:0] v_msb;
-  logic signed [ 4:0] v_h;
-  logic        [47:0] v_norm;
-
-  always_comb begin
-    v_sum  = sat32(80'(var_q) + 80'(c0));
-    v_msb  = msb48(48'(v_sum[31:0]));
-    v_h    = 5'(signed'({1'b0, v_msb}) - 7'sd16) >>> 1;
-    v_norm = (v_h >= 0) ? (48'(v_sum[31:0]) >> (2 * v_h)) : (48'(v_sum[31:0]) << (-2 * v_h));
-  end
-
-  // rstd = rnd(t, h) when h >= 0, else sat_32(t * 2^(-h))
-  logic [32:0] rstd_calc;
-
-  always_comb begin
-    if (h_q >= 0) begin
-      rstd_calc = {1'b0, 32'(rnd80(80'(look_value), 7'(h_q)))};
-    end else begin
-      rstd_calc = sat32(80'(look_value) <<< (-h_q));
-    end
-  end
-
-  // LayerNorm backward takes rstd from element 0 of its line.
-  logic [32:0] rstd_loaded;
-
-  assign rstd_loaded = load_q(sext_elem(line[31:0], rstd_fmt), rstd_frac);
-
-  // B of LayerNorm backward is clamped to 48 bits before the product.
-  logic        sumb_over;
-  logic [47:0] sumb48;
-
-  assign sumb_over = (res_q.sum_b[SUMB_ACC_W-1:47] != '0) && (res_q.sum_b[SUMB_ACC_W-1:47] != '1);
-  assign sumb48 = sumb_over ? (res_q.sum_b[SUMB_ACC_W-1] ? 48'h8000_0000_0000 : 48'h7fff_ffff_ffff)
-                            : res_q.sum_b[47:0];
-
-  // SOFTMAX BACKWARD ROW SUM AND LAYERNORM VARIANCE CLAMP
-  logic [32:0] g_sat;
-  logic        v_over;
-
-  assign g_sat  = sat32(res_q.sum_a);
-  assign v_over = (res_q.sum_a > V_LIMIT_WIDE);
-
-  // SEQUENCE
-  logic sat_d;
-  logic wait_done;
-
-  assign wait_done = (wait_q == '0);
+  logic [MUL_LAT-1:0] v_m;
+  tag_t               tag_m [MUL_LAT];
+  logic [       47:0] b_m   [MUL_LAT];
+  logic [       47:0] work_m[MUL_LAT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q  <= N_IDLE;
-      wait_q   <= '0;
-      second_q <= 1'b0;
+      v_m <= '0;
+    end else if (start) begin
+      v_m <= '0;
+    end else begin
+      v_m <= {v_m[MUL_LAT-2:0], v_s1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_m[0]  <= tag_s1;
+    b_m[0]    <= b_s1;
+    work_m[0] <= work_s1;
+    for (int n = 1; n < MUL_LAT; n++) begin
+      tag_m[n]  <= tag_m[n-1];
+      b_m[n]    <= b_m[n-1];
+      work_m[n] <= work_m[n-1];
+    end
+  end
+
+  // S6 ROUND
+  // mean, var and m1 come from the product. The offset field is final
+  // here and is written at once, since no pass reads it before its row's
+  // scalars are ready.
+  logic [32:0] mul_rounded;
+  tag_t        tag_m_out;
+  logic        uses_mul;
+  logic        v_s6;
+  tag_t        tag_s6;
+  logic [47:0] b_s6;
+  logic [47:0] work_s6;
+
+  assign mul_rounded = sat32(rnd80(80'(mul_p), 7'd31));
+  assign tag_m_out   = tag_m[MUL_LAT-1];
+  assign uses_mul    = ((tag_m_out.kind == K_MEAN) && !tag_m_out.equal) || (tag_m_out.kind == K_VAR) ||
+                       (tag_m_out.kind == K_BWD);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_s6 <= 1'b0;
+    end else begin
+      v_s6 <= v_m[MUL_LAT-1] && !start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_s6     <= tag_m_out;
+    tag_s6.sat <= tag_m_out.sat || (uses_mul && mul_rounded[32]);
+    b_s6       <= b_m[MUL_LAT-1];
+    work_s6    <= uses_mul ? 48'(signed'(mul_rounded[31:0])) : work_m[MUL_LAT-1];
+  end
+
+  // S7 VARIANCE PLUS EPS
+  logic [32:0] v_sum;
+  logic        v_s7;
+  tag_t        tag_s7;
+  logic [47:0] b_s7;
+  logic [47:0] work_s7;
+
+  assign v_sum = sat32(80'(signed'(work_s6[31:0])) + 80'(c0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_s7 <= 1'b0;
+    end else begin
+      v_s7 <= v_s6 && !start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_s7  <= tag_s6;
+    b_s7                     <= b_s6;
+    work_s7                  <= work_s6;
+    if (tag_s6.kind == K_VAR) begin
+      tag_s7.sat <= tag_s6.sat || v_sum[32];
+      tag_s7.err <= ($signed(v_sum[31:0]) <= 0);
+      work_s7    <= 48'(v_sum[31:0]);
+    end
+  end
+
+  // S8 LEADING ONE
+  // Softmax shifts S by p - 16, LayerNorm shifts v by 2h with
+  // h = floor((p - 16) / 2), so q lies in [2^16, 2^17) or [2^16, 2^18).
+  logic        [ 5:0] msb;
+  logic signed [ 6:0] msb_less;
+  logic signed [ 4:0] h;
+  logic               v_s8;
+  tag_t               tag_s8;
+  logic        [47:0] b_s8;
+  logic        [47:0] work_s8;
+  logic signed [ 6:0] amount_s8;
+  logic        [ 5:0] p_s8;
+  logic signed [ 4:0] h_s8;
+
+  assign msb      = msb48(work_s7);
+  assign msb_less = signed'({1'b0, msb}) - 7'sd16;
+  assign h        = 5'(msb_less >>> 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_s8 <= 1'b0;
+    end else begin
+      v_s8 <= v_s7 && !start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_s8    <= tag_s7;
+    b_s8      <= b_s7;
+    work_s8   <= work_s7;
+    p_s8      <= msb;
+    h_s8      <= h;
+    amount_s8 <= (tag_s7.kind == K_VAR) ? 7'(signed'(h)) <<< 1 : msb_less;
+  end
+
+  // S9 NORMALIZE
+  logic [47:0] norm_shifted;
+  logic        v_s9;
+  tag_t        tag_s9;
+  logic [47:0] b_s9;
+  q_t          x_s9;
+  logic [ 5:0] p_s9;
+  logic signed [4:0] h_s9;
+
+  assign norm_shifted = (amount_s8 >= 0) ? (work_s8 >> amount_s8) : (work_s8 << (-amount_s8));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_s9 <= 1'b0;
+    end else begin
+      v_s9 <= v_s8 && !start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_s9                   <= tag_s8;
+    b_s9                     <= b_s8;
+    x_s9                     <= q_t'(norm_shifted[31:0]);
+    p_s9                     <= p_s8;
+    h_s9                     <= h_s8;
+  end
+
+  // S10-S19 LOOKUP OR SECOND PRODUCT
+  logic        look_lookup;
+  q_t          look_value;
+  logic        look_value_sat;
+  q_t          look_rstd;
+  logic        look_rstd_sat;
+
+  assign look_lookup = (tag_s9.kind == K_SUM) || (tag_s9.kind == K_VAR);
+
+  snr_vec_look u_look (
+      .clk      (clk),
+      .start    (start),
+      .fn       (fn),
+      .c1       (c1),
+      .hdr_recip(hdr_recip),
+      .hdr_rsqrt(hdr_rsqrt),
+      .in_valid (v_s9 && (look_lookup || (tag_s9.kind == K_BWD))),
+      .in_lookup(look_lookup),
+      .in_x     (x_s9),
+      .in_b     (b_s9),
+      .in_h     (h_s9),
+      .tbl_ce   (tbl_ce),
+      .tbl_addr (tbl_addr),
+      .tbl_rdata(tbl_rdata),
+      .value    (look_value),
+      .value_sat(look_value_sat),
+      .rstd     (look_rstd),
+      .rstd_sat (look_rstd_sat)
+  );
+
+  typedef struct packed {
+    tag_t       tag;
+    logic [5:0] shift;  // p, or 16 + h
+  } late_t;
+
+  logic  [LOOK_LAT-1:0] v_late;
+  late_t                late_q      [LOOK_LAT];
+  q_t                   value_q;
+  logic                 value_sat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_late <= '0;
+    end else if (start) begin
+      v_late <= '0;
+    end else begin
+      v_late <= {v_late[LOOK_LAT-2:0], v_s9};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    late_q[0] <= '{tag: tag_s9, shift: (tag_s9.kind == K_VAR) ? 6'(7'sd16 + 7'(h_s9)) : p_s9};
+    for (int n = 1; n < LOOK_LAT; n++) begin
+      late_q[n] <= late_q[n-1];
+    end
+    value_q     <= look_value;
+    value_sat_q <= look_value_sat;
+  end
+
+  // S20 ROW SCALARS
+  late_t       late;
+  logic        last_valid;
+  logic        counts;
+  logic        looked;
+  logic        last_sat;
+
+  assign late       = late_q[LOOK_LAT-1];
+  assign last_valid = v_late[LOOK_LAT-1];
+  assign counts     = last_valid && !error && !late.tag.err;
+  assign looked     = ((late.tag.kind == K_SUM) && !late.tag.zero) || (late.tag.kind == K_VAR) ||
+                      (late.tag.kind == K_BWD);
+  assign last_sat   = late.tag.sat || (looked && value_sat_q) || ((late.tag.kind == K_VAR) && look_rstd_sat);
+
+  logic [ROW_SLOTS-1:0] ready_q;
+  logic [ROW_SLOTS-1:0] zero_q;
+  logic                 error_q;
+  logic [SLOT_W-1:0]    error_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       ready_q      <= '0;
       zero_q       <= '0;
       error_q      <= 1'b0;
       error_slot_q <= '0;
       sat          <= 1'b0;
+    end else if (start) begin
+      ready_q <= '0;
+      zero_q  <= '0;
+      error_q <= 1'b0;
+      sat     <= 1'b0;
     end else begin
-      sat <= sat_d;
-      if (!wait_done) begin
-        wait_q <= wait_q - 4'd1;
-      end
+      sat <= counts && last_sat;
       if (take) begin
         ready_q[take_slot] <= 1'b0;
       end
-      if (start) begin
-        state_q <= N_IDLE;
-        ready_q <= '0;
-        zero_q  <= '0;
-        error_q <= 1'b0;
-      end else begin
-        case (state_q)
-          N_IDLE: begin
-            if (queue_valid && !error_q) begin
-              state_q <= N_START;
-            end
-          end
-          N_START: begin
-            state_q <= N_IDLE;
-            ready_q[slot] <= 1'b1;
-            case (fn)
-              VEC_SMAX_FWD: begin
-                if (res_q.pass == 2'd1) begin
-                  zero_q[slot] <= (res_q.sum_a <= 0);
-                  if (res_q.sum_a > 0) begin
-                    state_q <= N_LOOK;
-                    ready_q[slot] <= 1'b0;
-                    wait_q  <= 4'(LOOK_WAIT);
-                  end
-                end
-              end
-              VEC_LN_FWD: begin
-                if ((res_q.pass != 2'd0) || (res_q.min != res_q.max)) begin
-                  state_q <= N_MUL;
-                  ready_q[slot] <= 1'b0;
-                  wait_q  <= 4'(u_mul.LATENCY);
-                end
-              end
-              VEC_LN_BWD: begin
-                state_q  <= N_MUL;
-                ready_q[slot] <= 1'b0;
-                second_q <= 1'b0;
-                wait_q   <= 4'(u_mul.LATENCY);
-              end
-              default: ;
-            endcase
-          end
-          N_MUL: begin
-            if (wait_done) begin
-              state_q <= N_IDLE;
-              ready_q[slot] <= 1'b1;
-              if (fn == VEC_LN_FWD && res_q.pass == 2'd1) begin
-                state_q <= N_VAR;
-                ready_q[slot] <= 1'b0;
-              end else if (fn == VEC_LN_BWD) begin
-                ready_q[slot] <= 1'b0;
-                if (!second_q) begin
-                  second_q <= 1'b1;
-                  wait_q   <= 4'(u_mul.LATENCY);
-                  state_q  <= N_MUL;
-                end else begin
-                  state_q <= N_LINE;
-                end
-              end
-            end
-          end
-          N_VAR: begin
-            if ($signed(v_sum[31:0]) <= 0) begin
-              error_q      <= 1'b1;
-              error_slot_q <= slot;
-              state_q <= N_IDLE;
-            end else begin
-              state_q <= N_LOOK;
-              wait_q  <= 4'(LOOK_WAIT);
-            end
-          end
-          N_LOOK: begin
-            if (wait_done) begin
-              if (fn == VEC_LN_FWD) begin
-                state_q <= N_RSTD;
-              end else begin
-                state_q <= N_IDLE;
-                ready_q[slot] <= 1'b1;
-              end
-            end
-          end
-          N_RSTD:  state_q <= N_PUSH;
-          N_PUSH: begin
-            if (rstd_ready) begin
-              state_q <= N_IDLE;
-              ready_q[slot] <= 1'b1;
-            end
-          end
-          N_LINE: begin
-            if (line_full) begin
-              state_q <= N_IDLE;
-              ready_q[slot] <= 1'b1;
-            end
-          end
-          default: state_q <= N_IDLE;
-        endcase
+      if (last_valid && !error_q && late.tag.err) begin
+        error_q      <= 1'b1;
+        error_slot_q <= late.tag.slot;
+      end
+      if (counts) begin
+        ready_q[late.tag.slot] <= 1'b1;
+        if (late.tag.kind == K_SUM) begin
+          zero_q[late.tag.slot] <= late.tag.zero;
+        end
       end
     end
   end
 
-  // SCALARS AND OPERANDS
-  // A step updates some scalars of the current row's slot, so the slot is
-  // read, changed and written back whole.
-  vec_scalar_t scalar_next;
-  logic        scalar_write;
+  // SLOT FIELDS
+  // The offset is written from S6, the other fields with the ready bit.
+  // The rstd of LayerNorm backward arrives from the issue side.
+  vec_scalar_t [ROW_SLOTS-1:0] scalar_q;
+  logic                        offset_write;
 
-  always_comb begin
-    scalar_next  = scalar_q[slot];
-    scalar_write = 1'b0;
-    case (state_q)
-      N_START: begin
-        scalar_write = 1'b1;
-        if (fn == VEC_SMAX_FWD) begin
-          scalar_next.smax_max = res_q.max;
-          scalar_write         = (res_q.pass == 2'd0);
-        end else if (fn == VEC_SMAX_BWD) begin
-          scalar_next.smax_g = g_sat[31:0];
-        end else begin
-          scalar_next.ln_mean = res_q.min;
-          scalar_write        = (fn == VEC_LN_FWD) && (res_q.pass == 2'd0);
-        end
-      end
-      N_MUL: begin
-        scalar_write = wait_done;
-        if (fn == VEC_LN_FWD) begin
-          scalar_next.ln_mean = mul_rounded[31:0];
-          scalar_write        = wait_done && (res_q.pass == 2'd0);
-        end else if (!second_q) begin
-          scalar_next.ln_m1 = mul_rounded[31:0];
-        end else begin
-          scalar_next.ln_m2 = mul_rounded[31:0];
-        end
-      end
-      N_LOOK: begin
-        scalar_write = wait_done;
-        if (fn == VEC_LN_FWD) begin
-          scalar_next.ln_t     = look_value;
-          scalar_next.ln_shift = 5'(7'sd16 + 7'(h_q));
-        end else begin
-          scalar_next.smax_recip = look_value;
-          scalar_next.smax_shift = p_q;
-        end
-      end
-      N_LINE: begin
-        scalar_next.ln_rstd = rstd_loaded[31:0];
-        scalar_write        = line_full;
-      end
-      default: ;
-    endcase
-  end
+  assign offset_write = v_s6 && (tag_s6.kind != K_SUM) && (tag_s6.kind != K_VAR);
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < ROW_SLOTS; r++) begin
-      if (scalar_write && (slot == SLOT_W'(r))) begin
-        scalar_q[r] <= scalar_next;
+      if (offset_write && (tag_s6.slot == SLOT_W'(r))) begin
+        scalar_q[r].offset <= q_t'(work_s6[31:0]);
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      c0_q <= c0;
-    end
-    if (queue_pop) begin
-      res_q  <= queue_data.result;
-      slot_q <= queue_data.slot;
-    end
-    case (state_q)
-      N_START: begin
-        case (fn)
-          VEC_SMAX_FWD: begin
-            p_q      <= sum_msb;
-            look_x_q <= q_t'(sum_norm[31:0]);
+      if (counts && (late.tag.slot == SLOT_W'(r))) begin
+        case (late.tag.kind)
+          K_SUM: begin
+            scalar_q[r].scale <= value_q;
+            scalar_q[r].shift <= late.shift;
           end
-          VEC_LN_FWD: begin
-            if (res_q.pass == 2'd0) begin
-              mul_a_q <= res_q.sum_a[47:0];
-            end else begin
-              mul_a_q <= v_over ? V_LIMIT : res_q.sum_a[47:0];
-            end
+          K_VAR: begin
+            scalar_q[r].factor <= value_q;
+            scalar_q[r].shift  <= late.shift;
           end
-          VEC_LN_BWD: mul_a_q <= res_q.sum_a[47:0];
-          default:    ;
+          K_BWD:   scalar_q[r].factor <= value_q;
+          default: ;
         endcase
       end
-      N_MUL: begin
-        if (wait_done) begin
-          if ((fn == VEC_LN_FWD) && (res_q.pass != 2'd0)) begin
-            var_q <= mul_rounded[31:0];
-          end else if ((fn == VEC_LN_BWD) && !second_q) begin
-            mul_a_q <= sumb48;
-          end
-        end
+      if (load_write && (load_slot == SLOT_W'(r))) begin
+        scalar_q[r].scale <= load_rstd;
       end
-      N_VAR: begin
-        h_q      <= v_h;
-        look_x_q <= q_t'(v_norm[31:0]);
-      end
-      N_RSTD:  rstd_value <= rstd_calc[31:0];
-      default: ;
-    endcase
-  end
-
-  // SATURATIONS
-  always_comb begin
-    sat_d = 1'b0;
-    case (state_q)
-      N_START: begin
-        if (fn == VEC_SMAX_BWD) begin
-          sat_d = g_sat[32];
-        end else if (fn == VEC_LN_FWD && res_q.pass == 2'd1) begin
-          sat_d = v_over;
-        end else if (fn == VEC_LN_BWD) begin
-          sat_d = sumb_over;
-        end
-      end
-      N_MUL: begin
-        sat_d = wait_done && ((fn == VEC_LN_FWD) || (fn == VEC_LN_BWD)) && mul_rounded[32];
-      end
-      N_VAR:   sat_d = v_sum[32];
-      N_LOOK:  sat_d = wait_done && (look_ovr_q == OVR_NONE) && look_sum[32];
-      N_RSTD:  sat_d = rstd_calc[32];
-      N_LINE:  sat_d = line_full && rstd_loaded[32];
-      default: ;
-    endcase
-  end
-
-  always_comb begin
-    scalar = scalar_q;
-    for (int r = 0; r < ROW_SLOTS; r++) begin
-      scalar[r].c0 = c0_q;
     end
   end
 
-  assign ready = ready_q;
-  assign zero_row = zero_q;
-  assign error = error_q;
+  // RSTD OF LAYERNORM FORWARD
+  assign rstd_valid = counts && (late.tag.kind == K_VAR);
+  assign rstd_value = look_rstd;
+
+  assign scalar     = scalar_q;
+  assign ready      = ready_q;
+  assign zero_row   = zero_q;
+  assign error      = error_q;
   assign error_slot = error_slot_q;
-  assign rstd_valid = (state_q == N_PUSH);
-  assign line_free = (state_q == N_LINE) && line_full;
-  assign idle = (state_q == N_IDLE) && !queue_valid && !result_valid;
+
+  assign idle = !result_valid && !v_s1 && (v_m == '0) && !v_s6 && !v_s7 && !v_s8 && !v_s9 && (v_late == '0);
 
   logic unused;
-  assign unused = ^{line[LINE_BITS-1:32], queue_in_ready, queue_count, res_q.sum_a[SUM_ACC_W-1:48], mul_p[MUL_A_W+MUL_B_W-1],
-                    sum_norm[47:32], v_norm[47:32]};
+  assign unused = ^{rstd_ready, mul_p[MUL_A_W+MUL_B_W-1], norm_shifted[47:32],
+                    late.tag.equal};
 
 endmodule

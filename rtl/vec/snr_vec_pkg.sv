@@ -13,15 +13,18 @@ package snr_vec_pkg;
   // request register and the line holds, so its depth follows the read latency.
   localparam int unsigned RD_DEPTH = SPAD_RD_LAT + 4;
   localparam int unsigned WR_DEPTH = 4;  // lines per write queue
+  localparam int unsigned RSTD_DEPTH = 8;  // rstd values of LayerNorm forward reserved at issue
   localparam int unsigned NUM_HOLDS = 4;  // streams 0..2, and the single-line stream
   localparam int unsigned HOLD_LINE = 3;
   localparam int unsigned TBL_ADDR_W = 8;  // class, bank, entry
 
   // ROW GROUPS
-  // Rows run in groups that take each pass in turn, so one row's scalar math
-  // overlaps the other rows' passes. A row's scalars live in slot row mod
-  // ROW_SLOTS.
-  localparam int unsigned ROW_SLOTS = 4;
+  // Rows start in groups of GROUP_ROWS. Pass p of group k runs in phase k + p,
+  // so up to three groups are in flight and a row's scalar math overlaps two
+  // groups of other passes. A row's scalars live in slot row mod ROW_SLOTS,
+  // which must cover the twelve rows in flight.
+  localparam int unsigned GROUP_ROWS = 4;
+  localparam int unsigned ROW_SLOTS = 16;
   localparam int unsigned SLOT_W = $clog2(ROW_SLOTS);
 
   // LANE PIPELINE
@@ -49,18 +52,12 @@ package snr_vec_pkg;
   } tbl_ovr_e;
 
   // ROW SCALARS
+  // One slot serves every function, and each field holds what its function needs.
   typedef struct packed {
-    q_t         c0;
-    q_t         smax_max;
-    q_t         smax_recip;
-    logic [5:0] smax_shift;  // p, the rounding shift of the normalized output
-    q_t         smax_g;
-    q_t         ln_mean;
-    q_t         ln_t;
-    logic [4:0] ln_shift;    // 16 + h
-    q_t         ln_m1;
-    q_t         ln_m2;
-    q_t         ln_rstd;
+    q_t         offset;  // softmax max or G, LayerNorm mean or m1
+    q_t         factor;  // LayerNorm t or m2
+    q_t         scale;   // softmax reciprocal, LayerNorm backward rstd
+    logic [5:0] shift;   // softmax p, or 16 + h of LayerNorm forward
   } vec_scalar_t;
 
   // ROW REDUCTION RESULT

@@ -21,6 +21,10 @@ module snr_vec_rd
     input logic [3:0][15:0] base,  // streams 0..2 and the rstd line, first row
     input logic [3:0][15:0] pitch,  // zero for a broadcast row
     input logic [6:0] tload_lines,  // lines of the table image granted so far
+    input logic stop,
+    // group starts, for the lane walk
+    output logic [15:0] lead_started,
+    output logic lead_stopped,
     // scratchpad read port
     output logic rd_req_valid,
     input logic rd_req_ready,
@@ -43,14 +47,12 @@ module snr_vec_rd
   logic [       1:0] walk_pass;
   logic [      15:0] walk_chunk;
   logic              walk_next;
-  logic              walk_row_inc;
-  logic              walk_row_wrap;
-  logic              walk_group_inc;
   logic              walk_done;
   logic [      15:0] walk_count;
   logic [      15:0] walk_chunks;
-  logic              walk_group_first;
   logic [SLOT_W-1:0] walk_slot;
+  logic [3:0][15:0]  walk_line;
+  logic [      15:0] walk_stop_row;
   logic              walk_pass_last;
   logic              walk_row_last;
   logic [       2:0] step_log2;
@@ -68,6 +70,8 @@ module snr_vec_rd
     step_log2 = 3'(CPL_TOP) - 3'(widest);
   end
 
+  // The read walk runs ahead of the lanes, so it decides where a stop is
+  // taken and the lane walk follows it.
   snr_vec_walk #(
       .LANE_LOG2(LANE_LOG2)
   ) u_walk (
@@ -81,9 +85,17 @@ module snr_vec_rd
       .last_pass   (fn_last_pass(fn)),
       .causal      (causal),
       .c1          (c1),
+      .base        (base),
+      .pitch       (pitch),
       .step_log2   (step_log2),
       .next        (walk_next),
       .halt        (flush),
+      .stop        (stop),
+      .lead_started('0),
+      .lead_stopped(1'b0),
+      .started     (lead_started),
+      .stopped     (lead_stopped),
+      .stop_row    (walk_stop_row),
       .valid       (walk_valid),
       .row         (walk_row),
       .slot        (walk_slot),
@@ -91,35 +103,11 @@ module snr_vec_rd
       .chunk       (walk_chunk),
       .valid_count (walk_count),
       .valid_chunks(walk_chunks),
-      .group_first (walk_group_first),
+      .line        (walk_line),
       .pass_last   (walk_pass_last),
       .row_last    (walk_row_last),
-      .row_inc     (walk_row_inc),
-      .row_wrap    (walk_row_wrap),
-      .group_inc   (walk_group_inc),
       .done        (walk_done)
   );
-
-  // ROW BASES
-  // The first row of the group is kept for the walk's return to it.
-  logic [3:0][15:0] row_base_q;
-  logic [3:0][15:0] group_base_q;
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      row_base_q   <= base;
-      group_base_q <= base;
-    end else if (walk_row_wrap) begin
-      row_base_q <= group_base_q;
-    end else if (walk_row_inc) begin
-      for (int s = 0; s < 4; s++) begin
-        row_base_q[s] <= row_base_q[s] + pitch[s];
-        if (walk_group_inc) begin
-          group_base_q[s] <= row_base_q[s] + pitch[s];
-        end
-      end
-    end
-  end
 
   // REQUEST CHOICE
   // At one position the rstd line goes first, then streams 0, 1 and 2.
@@ -142,11 +130,11 @@ module snr_vec_rd
     end
     pending = needs & ~done_q;
     pick    = pending & (~pending + 4'd1);
-    pick_line = row_base_q[HOLD_LINE];
+    pick_line = walk_line[HOLD_LINE];
     pick_tag  = 2'(HOLD_LINE);
     for (int s = 0; s < 3; s++) begin
       if (pick[s+1]) begin
-        pick_line = row_base_q[s] + (walk_chunk >> (CPL_TOP - 32'(in_fmt[s])));
+        pick_line = walk_line[s] + (walk_chunk >> (CPL_TOP - 32'(in_fmt[s])));
         pick_tag  = 2'(s);
       end
     end
@@ -286,7 +274,7 @@ module snr_vec_rd
   // Unused outputs of the walk and the queue handshakes, which the
   // reservation keeps ready.
   logic unused;
-  assign unused = ^{walk_row, walk_slot, walk_done, walk_count, walk_chunks, walk_group_first, walk_pass_last,
-                    walk_row_last, data_in_ready, tag_in_ready, tag_valid, data_count, tag_count, hold_count};
+  assign unused = ^{walk_row, walk_slot, walk_done, walk_count, walk_chunks, walk_pass_last,
+                    walk_row_last, walk_stop_row, data_in_ready, tag_in_ready, tag_valid, data_count, tag_count, hold_count};
 
 endmodule

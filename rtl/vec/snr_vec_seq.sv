@@ -17,11 +17,15 @@ module snr_vec_seq
     input  logic                                         causal,
     input  logic    [         31:0]                      c1,
     input  logic    [          2:0][          1:0]       in_fmt,
-    input  logic                                         stop,
-    // stream lines
-    input  logic    [          2:0][LINE_BITS-1:0]       hold_line,
-    input  logic    [          2:0]                      hold_full,
-    output logic    [          2:0]                      hold_free,
+    input  logic    [          1:0]                      rstd_fmt,         // r4 of LayerNorm backward
+    input  logic    [          7:0]                      rstd_frac,
+    // group starts of the read walk
+    input  logic    [         15:0]                      lead_started,
+    input  logic                                         lead_stopped,
+    // stream lines and the rstd line
+    input  logic    [          3:0][LINE_BITS-1:0]       hold_line,
+    input  logic    [          3:0]                      hold_full,
+    output logic    [          3:0]                      hold_free,
     // row scalars
     input  logic    [ROW_SLOTS-1:0]                      norm_ready,
     input  logic    [ROW_SLOTS-1:0]                      norm_zero,
@@ -29,6 +33,12 @@ module snr_vec_seq
     input  logic    [   SLOT_W-1:0]                      norm_error_slot,
     output logic                                         norm_take,
     output logic    [   SLOT_W-1:0]                      norm_take_slot,
+    output logic                                         rstd_write,       // rstd of LayerNorm backward
+    output logic    [   SLOT_W-1:0]                      rstd_slot,
+    output q_t                                           rstd_value,
+    output logic                                         rstd_sat,
+    // rstd queue of LayerNorm forward
+    input  logic                                         rstd_pop,
     // lanes
     input  logic                                         adv,
     output logic                                         lane_valid,
@@ -58,13 +68,13 @@ module snr_vec_seq
   logic [      15:0] walk_chunk;
   logic [      15:0] walk_count;
   logic [      15:0] walk_chunks;
-  logic              walk_group_first;
+  logic [3:0][15:0]  walk_line;
   logic              walk_pass_last;
   logic              walk_row_last;
   logic              walk_done;
-  logic              walk_row_inc;
-  logic              walk_row_wrap;
-  logic              walk_group_inc;
+  logic [      15:0] walk_started;
+  logic              walk_stopped;
+  logic [      15:0] walk_stop_row;
   logic              issue;
   logic              halt;
 
@@ -81,9 +91,17 @@ module snr_vec_seq
       .last_pass   (fn_last_pass(fn)),
       .causal      (causal),
       .c1          (c1),
+      .base        ('0),
+      .pitch       ('0),
       .step_log2   (3'd0),
       .next        (issue),
       .halt        (halt),
+      .stop        (1'b0),
+      .lead_started(lead_started),
+      .lead_stopped(lead_stopped),
+      .started     (walk_started),
+      .stopped     (walk_stopped),
+      .stop_row    (walk_stop_row),
       .valid       (walk_valid),
       .row         (walk_row),
       .slot        (walk_slot),
@@ -91,35 +109,50 @@ module snr_vec_seq
       .chunk       (walk_chunk),
       .valid_count (walk_count),
       .valid_chunks(walk_chunks),
-      .group_first (walk_group_first),
+      .line        (walk_line),
       .pass_last   (walk_pass_last),
       .row_last    (walk_row_last),
-      .row_inc     (walk_row_inc),
-      .row_wrap    (walk_row_wrap),
-      .group_inc   (walk_group_inc),
       .done        (walk_done)
   );
 
+  // CHUNK TRACK
+  // Follows each chunk down the lanes for the line assembly.
+  typedef struct packed {
+    logic              valid;
+    logic              write;
+    logic              row_end;
+    logic              mid;      // taps its row sum at stage TAP_MID
+    logic [SLOT_W-1:0] slot;
+    logic [15:0]       chunk;
+  } track_t;
+
+  track_t track_q[LANE_LAT+1];
+
   // ISSUE CONDITIONS
-  // A stop is taken only where a row group would start, so every started
-  // row finishes. A pass after the first waits for the scalars of its row.
-  // After a LayerNorm error the walk halts at the failing row, which comes
-  // after every earlier row of its group in the last pass.
+  // A pass after the first waits for the scalars of its row. After a
+  // LayerNorm error no more scalars come, so nothing waits for them, and the
+  // walk halts at the failing row's last pass, which comes after the last
+  // pass of every earlier row.
   logic [2:0] streams;
   logic       reads;
   logic       lines_ok;
   logic       needs_scalar;
-  logic       stop_here;
+  logic       rstd_line;
+  logic       rstd_claim;
+  logic       rstd_ok;
   logic       error_here;
   logic [2:0] line_end;
+  logic [$clog2(RSTD_DEPTH+1)-1:0] rstd_used_q;
 
   always_comb begin
     streams      = fn_streams(fn, walk_pass);
     reads        = (walk_chunk < walk_chunks);
-    lines_ok     = !reads || ((streams & ~hold_full) == '0);
+    rstd_line    = (fn == VEC_LN_BWD) && (walk_pass == 2'd1) && (walk_chunk == '0);
+    lines_ok     = (!reads || ((streams & ~hold_full[2:0]) == '0)) && (!rstd_line || hold_full[HOLD_LINE]);
     needs_scalar = (walk_pass != '0) && (walk_chunk == '0) && (walk_chunks != '0);
-    stop_here    = walk_valid && walk_group_first && stop;
-    error_here   = norm_error && (walk_slot == norm_error_slot);
+    rstd_claim   = (fn == VEC_LN_FWD) && (walk_pass == 2'd1) && (walk_chunk == '0) && !norm_error;
+    rstd_ok      = !rstd_claim || (32'(rstd_used_q) < RSTD_DEPTH);
+    error_here   = norm_error && (walk_slot == norm_error_slot) && (walk_pass == fn_last_pass(fn));
     for (int s = 0; s < 3; s++) begin
       logic [3:0] cpl_log2;
       cpl_log2 = 4'(CPL_TOP) - 4'(in_fmt[s]);
@@ -128,11 +161,66 @@ module snr_vec_seq
     end
   end
 
-  assign halt           = stop_here || error_here;
-  assign issue          = walk_valid && !halt && adv && lines_ok && (!needs_scalar || norm_ready[walk_slot]);
-  assign norm_take      = issue && needs_scalar;
+  // TAP ORDER
+  // Softmax and LayerNorm forward tap pass 0 at stage TAP_EARLY and pass 1
+  // at TAP_MID into one set of row accumulators. A pass 0 chunk waits until
+  // every pass 1 chunk ahead of it has tapped, so the two never interleave.
+  logic two_taps;
+  logic mid_ahead;
+  logic tap_wait;
+
+  always_comb begin
+    two_taps  = (fn == VEC_SMAX_FWD) || (fn == VEC_LN_FWD);
+    mid_ahead = 1'b0;
+    for (int n = 0; n < TAP_MID - TAP_EARLY; n++) begin
+      mid_ahead = mid_ahead || (track_q[n].valid && track_q[n].mid);
+    end
+    tap_wait = two_taps && (walk_pass == 2'd0) && mid_ahead;
+  end
+
+  assign halt           = error_here;
+  assign issue          = walk_valid && !halt && adv && lines_ok && rstd_ok && !tap_wait &&
+                          (!needs_scalar || norm_error || norm_ready[walk_slot]);
+  assign norm_take      = issue && needs_scalar && !norm_error;
   assign norm_take_slot = walk_slot;
-  assign hold_free      = (issue && reads) ? (streams & line_end) : 3'b000;
+  assign hold_free      = {issue && rstd_line, (issue && reads) ? (streams & line_end) : 3'b000};
+
+  // RSTD CREDITS
+  // LayerNorm forward reserves its rstd queue entry when its variance pass
+  // starts, because the per-row math cannot wait for the write port.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rstd_used_q <= '0;
+    end else if (start) begin
+      rstd_used_q <= '0;
+    end else if ((issue && rstd_claim) != rstd_pop) begin
+      rstd_used_q <= rstd_pop ? rstd_used_q - 1'b1 : rstd_used_q + 1'b1;
+    end
+  end
+
+  // RSTD OF LAYERNORM BACKWARD
+  // Element 0 of the rstd line goes straight into the row's slot. The lanes
+  // read it twelve stages after the issue.
+  logic [32:0] rstd_loaded;
+
+  assign rstd_loaded = load_q(sext_elem(hold_line[HOLD_LINE][31:0], rstd_fmt), rstd_frac);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rstd_write <= 1'b0;
+      rstd_sat   <= 1'b0;
+    end else begin
+      rstd_write <= issue && rstd_line;
+      rstd_sat   <= issue && rstd_line && rstd_loaded[32];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue && rstd_line) begin
+      rstd_slot  <= walk_slot;
+      rstd_value <= rstd_loaded[31:0];
+    end
+  end
 
   // LANE INPUTS
   logic        zero;
@@ -180,17 +268,6 @@ module snr_vec_seq
     end
   end
 
-  // CHUNK TRACK
-  // Follows each chunk down the lanes for the line assembly.
-  typedef struct packed {
-    logic              valid;
-    logic              write;
-    logic              row_end;
-    logic [SLOT_W-1:0] slot;
-    logic [15:0]       chunk;
-  } track_t;
-
-  track_t track_q[LANE_LAT+1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,6 +279,7 @@ module snr_vec_seq
           valid: issue,
           write: (walk_pass == fn_last_pass(fn)),
           row_end: walk_row_last,
+          mid: two_taps && (walk_pass == 2'd1),
           slot: walk_slot,
           chunk: walk_chunk
       };
@@ -223,28 +301,11 @@ module snr_vec_seq
     end
   end
 
-  // STOP RECORD
-  logic        stopped_q;
-  logic [15:0] next_row_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stopped_q  <= 1'b0;
-      next_row_q <= '0;
-    end else if (start) begin
-      stopped_q  <= 1'b0;
-      next_row_q <= '0;
-    end else if (stop_here && !norm_error) begin
-      stopped_q  <= 1'b1;
-      next_row_q <= walk_row;
-    end
-  end
-
-  assign done = walk_done;
+  assign done     = walk_done;
+  assign stopped  = walk_stopped;
+  assign next_row = walk_stop_row;
 
   logic unused;
-  assign unused   = ^{walk_row_inc, walk_row_wrap, walk_group_inc};
-  assign stopped  = stopped_q;
-  assign next_row = next_row_q;
+  assign unused = ^{walk_row, walk_line, walk_started, hold_line[HOLD_LINE][LINE_BITS-1:32]};
 
 endmodule

@@ -1,60 +1,53 @@
-// Row group, pass and chunk walk of a vector op, for the read requests or the lane issue.
+// Row, pass and chunk walk of a vector op in phase order, for the read requests or the lane issue.
 module snr_vec_walk
   import snr_vec_pkg::*;
 #(
     parameter int unsigned LANE_LOG2 = 2
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              start,
-    input  logic              read_walk,     // only chunks holding a valid element
-    input  logic [      15:0] rows,
-    input  logic [      31:0] first_row,
-    input  logic [      15:0] cols,
-    input  logic [       1:0] last_pass,
-    input  logic              causal,
-    input  logic [      31:0] c1,
-    input  logic [       2:0] step_log2,     // chunk step in the current pass
-    input  logic              next,          // the current position is taken
-    input  logic              halt,
-    output logic              valid,
-    output logic [      15:0] row,
-    output logic [SLOT_W-1:0] slot,
-    output logic [       1:0] pass,
-    output logic [      15:0] chunk,
-    output logic [      15:0] valid_count,   // valid elements of the row
-    output logic [      15:0] valid_chunks,  // chunks holding a valid element
-    output logic              group_first,   // first position of a row group
-    output logic              pass_last,
-    output logic              row_last,
-    output logic              row_inc,       // the walk moves on to the next row
-    output logic              row_wrap,      // the walk returns to the first row of its group
-    output logic              group_inc,     // row_inc into a new group
-    output logic              done
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   start,
+    input  logic                   read_walk,     // only chunks holding a valid element
+    input  logic [           15:0] rows,
+    input  logic [           31:0] first_row,
+    input  logic [           15:0] cols,
+    input  logic [            1:0] last_pass,
+    input  logic                   causal,
+    input  logic [           31:0] c1,
+    input  logic [3:0][      15:0] base,          // line of the first row, per ref
+    input  logic [3:0][      15:0] pitch,
+    input  logic [            2:0] step_log2,     // chunk step in the current pass
+    input  logic                   next,          // the current position is taken
+    input  logic                   halt,
+    // group starts
+    input  logic                   stop,          // read walk: no new group starts
+    input  logic [           15:0] lead_started,  // issue walk: groups the read walk started
+    input  logic                   lead_stopped,
+    output logic [           15:0] started,
+    output logic                   stopped,
+    output logic [           15:0] stop_row,      // first row not started
+    // position
+    output logic                   valid,
+    output logic [           15:0] row,
+    output logic [     SLOT_W-1:0] slot,
+    output logic [            1:0] pass,
+    output logic [            15:0] chunk,
+    output logic [           15:0] valid_count,   // valid elements of the row
+    output logic [           15:0] valid_chunks,  // chunks holding a valid element
+    output logic [3:0][      15:0] line,          // first line of the row, per ref
+    output logic                   pass_last,
+    output logic                   row_last,
+    output logic                   done
 );
 
   localparam int unsigned LANES = 1 << LANE_LOG2;
 
-  typedef enum logic [2:0] {
-    WALK_IDLE,
-    WALK_INIT,
-    WALK_RUN,
-    WALK_SKIP,
-    WALK_DONE
-  } walk_state_e;
-
-  walk_state_e        state_q;
-  logic        [15:0] row_q;
-  logic        [15:0] group_row_q;  // first row of the group
-  logic        [15:0] end_row_q;  // last row of the group
-  logic        [ 1:0] pass_q;
-  logic        [15:0] chunk_q;
-  logic        [15:0] count_q;
-  logic        [15:0] chunks_q;
-  logic        [15:0] all_chunks_q;
-  logic               group_first_q;
-  logic signed [33:0] limit_next_q;  // unclamped valid count of row_q + 1
-  logic signed [33:0] limit_group_q;  // unclamped valid count of the group's first row
+  typedef enum logic [1:0] {
+    G_IDLE,
+    G_PHASE,
+    G_RUN,
+    G_DONE
+  } gen_state_e;
 
   function automatic logic [15:0] chunks_of(input logic [15:0] n);
     logic [16:0] rounded;
@@ -62,35 +55,6 @@ module snr_vec_walk
     chunks_of = 16'(rounded >> LANE_LOG2);
   endfunction
 
-  // POSITION
-  logic [16:0] chunk_step;
-  logic [15:0] pass_limit;
-  logic        moving;
-  logic        leaving;
-  logic        group_row_end;
-  logic        group_pass_end;
-  logic        op_end;
-
-  assign pass_limit     = (!read_walk && (pass_q == last_pass)) ? all_chunks_q : chunks_q;
-  assign chunk_step     = 17'(chunk_q) + (17'd1 << step_log2);
-  assign pass_last      = (chunk_step >= 17'(pass_limit));
-  assign row_last       = pass_last && (pass_q == last_pass);
-  assign valid          = (state_q == WALK_RUN);
-  assign moving         = valid && next;
-  assign leaving        = (moving && pass_last) || (state_q == WALK_SKIP);
-  assign group_row_end  = (row_q == end_row_q);
-  assign group_pass_end = (pass_q == last_pass);
-  assign op_end         = ((end_row_q + 16'd1) == rows);
-
-  // Positions go row by row through the group, then to the next pass.
-  assign row_wrap       = leaving && group_row_end && !group_pass_end;
-  assign row_inc        = leaving && (!group_row_end || (group_pass_end && !op_end));
-  assign done           = (state_q == WALK_DONE);
-  assign group_inc      = row_inc && group_row_end;
-
-  // NEXT POSITION
-  // The row the walk goes to is row_q + 1 or the group's first row. Both
-  // candidates are sized ahead, so the step itself only selects.
   function automatic logic [15:0] count_of(input logic signed [33:0] limit);
     count_of = cols;
     if (causal && (limit <= 34'sd0)) begin
@@ -100,99 +64,257 @@ module snr_vec_walk
     end
   endfunction
 
-  logic        load_row;
-  logic        to_first;
-  logic        new_group;
-  logic [ 1:0] pass_next;
-  logic [15:0] count_first;
-  logic [15:0] count_row;
-  logic [15:0] chunks_first;
-  logic [15:0] chunks_row;
-  logic [15:0] count_next;
-  logic [15:0] chunks_next;
-  logic [15:0] end_next;
-  logic        skip_next;
+  // BLOCK GENERATOR
+  // Phase k runs pass 0 of group k, pass 1 of group k - 1 and pass 2 of
+  // group k - 2, each over the rows of its group. A group starts only at
+  // its pass 0, where a stop is taken.
+  gen_state_e              gen_q;
+  logic       [      15:0] phase_q;
+  logic       [      15:0] groups_q;
+  logic       [      15:0] group_q;
+  logic       [       1:0] gen_pass_q;
+  logic       [       1:0] member_q;  // row within the group
+  logic       [      15:0] gen_row_q;
+  logic       [      15:0] group_row_q;
+  logic       [      15:0] phase_row_q;
+  logic [3:0] [      15:0] gen_line_q;
+  logic [3:0] [      15:0] group_line_q;
+  logic [3:0] [      15:0] phase_line_q;
+  logic       [      15:0] started_q;
+  logic                    stopped_q;
+  logic       [      15:0] stop_row_q;
+
+  logic       [      15:0] first_pass;
+  logic                    enter_stop;
+  logic                    enter_ok;
+  logic                    gen_take;
+  logic                    group_end;
+  logic                    pass_up;
 
   always_comb begin
-    load_row     = (state_q == WALK_INIT) || row_wrap || row_inc;
-    to_first     = (state_q == WALK_INIT) || row_wrap;
-    new_group    = leaving && group_row_end && group_pass_end;
-    pass_next    = (state_q == WALK_INIT) ? 2'd0 : (row_wrap ? pass_q + 2'd1 : (new_group ? 2'd0 : pass_q));
-    count_first  = count_of(limit_group_q);
-    count_row    = count_of(limit_next_q);
-    chunks_first = chunks_of(count_first);
-    chunks_row   = chunks_of(count_row);
-    count_next   = to_first ? count_first : count_row;
-    chunks_next  = to_first ? chunks_first : chunks_row;
-    skip_next    = (chunks_next == '0) && (read_walk || (pass_next != last_pass));
-    if ((32'(row_q) + ROW_SLOTS) >= 32'(rows)) begin
-      end_next = rows - 16'd1;
-    end else begin
-      end_next = row_q + 16'(ROW_SLOTS);
+    first_pass = '0;
+    if (phase_q >= groups_q) begin
+      first_pass = phase_q - groups_q + 16'd1;
     end
+    enter_stop = read_walk ? stop : (lead_stopped && (phase_q >= lead_started));
+    enter_ok   = read_walk || (phase_q < lead_started);
+    group_end  = (member_q == 2'(GROUP_ROWS - 1)) || ((gen_row_q + 16'd1) == rows);
+    pass_up    = (gen_pass_q != last_pass) && (group_q != '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= WALK_IDLE;
-      row_q         <= '0;
-      group_row_q   <= '0;
-      end_row_q     <= '0;
-      pass_q        <= '0;
-      chunk_q       <= '0;
-      count_q       <= '0;
-      chunks_q      <= '0;
-      all_chunks_q  <= '0;
-      group_first_q <= 1'b0;
-      limit_next_q  <= '0;
-      limit_group_q <= '0;
+      gen_q       <= G_IDLE;
+      phase_q     <= '0;
+      groups_q    <= '0;
+      group_q     <= '0;
+      gen_pass_q  <= '0;
+      member_q    <= '0;
+      gen_row_q   <= '0;
+      group_row_q <= '0;
+      phase_row_q <= '0;
+      started_q   <= '0;
+      stopped_q   <= 1'b0;
+      stop_row_q  <= '0;
     end else if (start) begin
-      state_q       <= (first_row >= 32'(rows)) ? WALK_DONE : WALK_INIT;
-      row_q         <= first_row[15:0];
-      group_row_q   <= first_row[15:0];
-      all_chunks_q  <= chunks_of(cols);
-      limit_group_q <= 34'(first_row) + 34'(signed'(c1)) + 34'sd1;
-      limit_next_q  <= 34'(first_row) + 34'(signed'(c1)) + 34'sd2;
-      if ((first_row + ROW_SLOTS) > 32'(rows)) begin
-        end_row_q <= rows - 16'd1;
-      end else begin
-        end_row_q <= first_row[15:0] + 16'(ROW_SLOTS - 1);
-      end
-    end else if (halt && (state_q != WALK_IDLE)) begin
-      state_q <= WALK_DONE;
-    end else if (load_row) begin
-      count_q       <= count_next;
-      chunks_q      <= chunks_next;
-      pass_q        <= pass_next;
-      chunk_q       <= '0;
-      state_q       <= skip_next ? WALK_SKIP : WALK_RUN;
-      group_first_q <= (state_q == WALK_INIT) || new_group;
-      if (to_first) begin
-        row_q        <= group_row_q;
-        limit_next_q <= limit_group_q + 34'sd1;
-      end else begin
-        row_q        <= row_q + 16'd1;
-        limit_next_q <= limit_next_q + 34'sd1;
-      end
-      if (new_group) begin
-        group_row_q   <= row_q + 16'd1;
-        end_row_q     <= end_next;
-        limit_group_q <= limit_next_q;
-      end
-    end else if (leaving) begin
-      state_q <= WALK_DONE;
-    end else if (moving) begin
-      chunk_q       <= chunk_step[15:0];
-      group_first_q <= 1'b0;
+      gen_q       <= (first_row >= 32'(rows)) ? G_DONE : G_PHASE;
+      phase_q     <= '0;
+      groups_q    <= 16'((17'(rows) - 17'(first_row[15:0]) + 17'(GROUP_ROWS - 1)) >> $clog2(GROUP_ROWS));
+      phase_row_q <= first_row[15:0];
+      started_q   <= '0;
+      stopped_q   <= 1'b0;
+      stop_row_q  <= '0;
+    end else if (halt && (gen_q != G_IDLE)) begin
+      gen_q <= G_DONE;
+    end else begin
+      case (gen_q)
+        G_PHASE: begin
+          if ((first_pass > 16'(last_pass)) || (groups_q == '0)) begin
+            gen_q <= G_DONE;
+          end else if ((first_pass == '0) && enter_stop) begin
+            groups_q   <= phase_q;
+            stopped_q  <= 1'b1;
+            stop_row_q <= phase_row_q;
+          end else if ((first_pass != '0) || enter_ok) begin
+            gen_q       <= G_RUN;
+            gen_pass_q  <= first_pass[1:0];
+            group_q     <= phase_q - first_pass;
+            member_q    <= '0;
+            gen_row_q   <= phase_row_q - (first_pass << $clog2(GROUP_ROWS));
+            group_row_q <= phase_row_q - (first_pass << $clog2(GROUP_ROWS));
+            if (first_pass == '0) begin
+              started_q <= phase_q + 16'd1;
+            end
+          end
+        end
+        G_RUN: begin
+          if (gen_take) begin
+            if (!group_end) begin
+              member_q  <= member_q + 2'd1;
+              gen_row_q <= gen_row_q + 16'd1;
+            end else if (pass_up) begin
+              gen_pass_q  <= gen_pass_q + 2'd1;
+              group_q     <= group_q - 16'd1;
+              member_q    <= '0;
+              gen_row_q   <= group_row_q - 16'(GROUP_ROWS);
+              group_row_q <= group_row_q - 16'(GROUP_ROWS);
+            end else begin
+              gen_q       <= G_PHASE;
+              phase_q     <= phase_q + 16'd1;
+              phase_row_q <= phase_row_q + 16'(GROUP_ROWS);
+            end
+          end
+        end
+        default: ;
+      endcase
     end
   end
 
-  assign row          = row_q;
-  assign slot         = row_q[SLOT_W-1:0];
-  assign pass         = pass_q;
-  assign chunk        = chunk_q;
-  assign valid_count  = count_q;
-  assign valid_chunks = chunks_q;
-  assign group_first  = group_first_q && (chunk_q == '0);
+  // Row lines follow the row moves above. A pass step goes back one group
+  // and a phase start up to two.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 4; s++) begin
+      if (start) begin
+        phase_line_q[s] <= base[s];
+      end else if ((gen_q == G_PHASE) && !((first_pass == '0) && (enter_stop || !enter_ok))) begin
+        case (first_pass[1:0])
+          2'd1:    gen_line_q[s] <= phase_line_q[s] - (pitch[s] << 2);
+          2'd2:    gen_line_q[s] <= phase_line_q[s] - (pitch[s] << 3);
+          default: gen_line_q[s] <= phase_line_q[s];
+        endcase
+        case (first_pass[1:0])
+          2'd1:    group_line_q[s] <= phase_line_q[s] - (pitch[s] << 2);
+          2'd2:    group_line_q[s] <= phase_line_q[s] - (pitch[s] << 3);
+          default: group_line_q[s] <= phase_line_q[s];
+        endcase
+      end else if ((gen_q == G_RUN) && gen_take) begin
+        if (!group_end) begin
+          gen_line_q[s] <= gen_line_q[s] + pitch[s];
+        end else if (pass_up) begin
+          gen_line_q[s]   <= group_line_q[s] - (pitch[s] << 2);
+          group_line_q[s] <= group_line_q[s] - (pitch[s] << 2);
+        end else begin
+          phase_line_q[s] <= phase_line_q[s] + (pitch[s] << 2);
+        end
+      end
+    end
+  end
+
+  // BLOCK PIPELINE
+  // Stage 1 holds the causal limit of the row, stage 2 its valid count and
+  // chunks. Blocks with no chunk to walk leave at stage 2.
+  typedef struct packed {
+    logic [15:0]       row;
+    logic [1:0]        pass;
+    logic [3:0][15:0]  line;
+  } block_t;
+
+  logic               b1_valid_q;
+  block_t             b1_q;
+  logic signed [33:0] b1_limit_q;
+  logic               b2_valid_q;
+  block_t             b2_q;
+  logic        [15:0] b2_count_q;
+  logic        [15:0] b2_chunks_q;
+  logic               b1_move;
+  logic               b2_move;
+  logic               w_load;
+  logic        [15:0] b1_count;
+  logic        [15:0] b1_chunks;
+  logic               b1_keep;
+
+  assign b2_move  = b2_valid_q && w_load;
+  assign b1_move  = b1_valid_q && (!b2_valid_q || b2_move);
+  assign gen_take = (gen_q == G_RUN) && (!b1_valid_q || b1_move);
+
+  always_comb begin
+    b1_count  = count_of(b1_limit_q);
+    b1_chunks = chunks_of(b1_count);
+    b1_keep   = (b1_chunks != '0) || (!read_walk && (b1_q.pass == last_pass));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b1_valid_q <= 1'b0;
+      b2_valid_q <= 1'b0;
+    end else if (start || halt) begin
+      b1_valid_q <= 1'b0;
+      b2_valid_q <= 1'b0;
+    end else begin
+      if (gen_take || b1_move) begin
+        b1_valid_q <= gen_take;
+      end
+      if (b1_move || b2_move) begin
+        b2_valid_q <= b1_move && b1_keep;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gen_take) begin
+      b1_q       <= '{row: gen_row_q, pass: gen_pass_q, line: gen_line_q};
+      b1_limit_q <= 34'(gen_row_q) + 34'(signed'(c1)) + 34'sd1;
+    end
+    if (b1_move) begin
+      b2_q        <= b1_q;
+      b2_count_q  <= b1_count;
+      b2_chunks_q <= b1_chunks;
+    end
+  end
+
+  // CHUNK WALK
+  logic          w_valid_q;
+  block_t        w_q;
+  logic   [15:0] w_count_q;
+  logic   [15:0] w_chunks_q;
+  logic   [15:0] w_chunk_q;
+  logic   [15:0] all_chunks_q;
+  logic   [15:0] pass_limit;
+  logic   [16:0] chunk_step;
+
+  assign pass_limit = (!read_walk && (w_q.pass == last_pass)) ? all_chunks_q : w_chunks_q;
+  assign chunk_step = 17'(w_chunk_q) + (17'd1 << step_log2);
+  assign pass_last  = (chunk_step >= 17'(pass_limit));
+  assign w_load     = !w_valid_q || (next && pass_last);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid_q <= 1'b0;
+      w_chunk_q <= '0;
+    end else if (start || halt) begin
+      w_valid_q <= 1'b0;
+      w_chunk_q <= '0;
+    end else if (w_load) begin
+      w_valid_q <= b2_valid_q;
+      w_chunk_q <= '0;
+    end else if (next) begin
+      w_chunk_q <= chunk_step[15:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      all_chunks_q <= chunks_of(cols);
+    end
+    if (b2_move) begin
+      w_q        <= b2_q;
+      w_count_q  <= b2_count_q;
+      w_chunks_q <= b2_chunks_q;
+    end
+  end
+
+  assign valid        = w_valid_q;
+  assign row          = w_q.row;
+  assign slot         = w_q.row[SLOT_W-1:0];
+  assign pass         = w_q.pass;
+  assign chunk        = w_chunk_q;
+  assign valid_count  = w_count_q;
+  assign valid_chunks = w_chunks_q;
+  assign line         = w_q.line;
+  assign row_last     = pass_last && (w_q.pass == last_pass);
+  assign done         = (gen_q == G_DONE) && !b1_valid_q && !b2_valid_q && !w_valid_q;
+  assign started      = started_q;
+  assign stopped      = stopped_q;
+  assign stop_row     = stop_row_q;
 
 endmodule

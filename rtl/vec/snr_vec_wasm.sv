@@ -29,6 +29,7 @@ module snr_vec_wasm
     output logic                              rstd_ready,
     input  q_t                                rstd_value,
     output logic                              rstd_sat,
+    output logic                              rstd_pop,
     // scratchpad write port
     output logic                              wr_req_valid,
     input  logic                              wr_req_ready,
@@ -149,7 +150,8 @@ module snr_vec_wasm
   logic        [2:0]              q_pop;
   wline_t                         q_out       [3];
   rstd_entry_t                    rstd_out;
-  logic        [2:0][COUNT_W-1:0] q_count;
+  logic        [1:0][COUNT_W-1:0] q_count;
+  logic        [$clog2(RSTD_DEPTH+1)-1:0] rstd_count;
 
   assign q_in_valid = {rstd_valid, push};
   assign rstd_ready = q_in_ready[2];
@@ -172,7 +174,7 @@ module snr_vec_wasm
   end
 
   snr_fifo #(
-      .DEPTH(WR_DEPTH),
+      .DEPTH(RSTD_DEPTH),
       .T    (rstd_entry_t)
   ) u_rstd_queue (
       .clk      (clk),
@@ -183,7 +185,7 @@ module snr_vec_wasm
       .out_valid(q_out_valid[2]),
       .out_ready(q_pop[2]),
       .out_data (rstd_out),
-      .count    (q_count[2])
+      .count    (rstd_count)
   );
 
   assign q_out[2] = '{line: rstd_out.line, data: LINE_BITS'(rstd_out.data)};
@@ -245,6 +247,7 @@ module snr_vec_wasm
   assign wr_req_valid = (sel != '0);
   assign wr_req       = '{line: head.line, write: 1'b1, mask: '1, data: head.data};
   assign q_pop        = (wr_req_valid && wr_req_ready) ? sel : 3'b000;
+  assign rstd_pop     = q_pop[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,6 +262,6 @@ module snr_vec_wasm
   assign idle = (q_out_valid == '0);
 
   logic unused;
-  assign unused = ^{q_in_ready[1:0], q_count[2]};
+  assign unused = ^{q_in_ready[1:0], rstd_count};
 
 endmodule

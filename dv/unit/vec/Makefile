@@ -29,6 +29,7 @@ SOURCES := \
   $(RTL)/vec/snr_vec_seq.sv \
   $(RTL)/vec/snr_vec_lane.sv \
   $(RTL)/vec/snr_vec_red.sv \
+  $(RTL)/vec/snr_vec_look.sv \
   $(RTL)/vec/snr_vec_norm.sv \
   $(RTL)/vec/snr_vec_tables.sv \
   $(RTL)/vec/snr_vec_wasm.sv \
