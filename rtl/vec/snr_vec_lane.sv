@@ -296,6 +296,14 @@ module snr_vec_lane
         end
         default:   ;
       endcase
+      // x times one in pass 0 of softmax and LayerNorm forward
+      if ((is_fn(fn, VEC_SMAX_FWD) || is_fn(fn, VEC_LN_FWD)) && (pass_q[4] == 2'd0)) begin
+        xa_s5   <= u_s4[0];
+        ya_s5   <= 32'sd65536;
+        adda_s5 <= '0;
+        sha_s5  <= SH16;
+        ovr_s5  <= OVR_NONE;
+      end
     end
   end
 
@@ -641,20 +649,16 @@ module snr_vec_lane
   assign out_data  = data_s20;
 
   // REDUCTION TAPS
-  logic tap_early;
+  // Pass 0 of softmax and LayerNorm forward taps x at TAP_MID too, so row
+  // passes of any order reach the row accumulators one after another.
   logic tap_mid;
   logic tap_late;
 
-  assign tap_early = (is_fn(
-      fn, VEC_SMAX_FWD
-  ) || is_fn(
-      fn, VEC_LN_FWD
-  )) && (pass_q[TAP_EARLY] == 2'd0);
   assign tap_mid = ((is_fn(
       fn, VEC_SMAX_FWD
   ) || is_fn(
       fn, VEC_LN_FWD
-  )) && (pass_q[TAP_MID] == 2'd1)) || (is_fn(
+  )) && (pass_q[TAP_MID] != 2'd2)) || (is_fn(
       fn, VEC_SMAX_BWD
   ) && (pass_q[TAP_MID] == 2'd0)) || is_fn(
       fn, VEC_MSE
@@ -669,15 +673,8 @@ module snr_vec_lane
     red_slot  = '0;
     red_sum   = '0;
     red_sumb  = '0;
-    red_value = u_s1[0];
-    if (v_q[TAP_EARLY] && tap_early) begin
-      red_valid = adv;
-      red_mask  = mask_q[TAP_EARLY];
-      red_last  = last_q[TAP_EARLY];
-      red_pass  = pass_q[TAP_EARLY];
-      red_slot  = stage_slot[TAP_EARLY];
-      red_sum   = SUM_TERM_W'(u_s1[0]);
-    end else if (v_q[TAP_MID] && tap_mid) begin
+    red_value = a_s10;
+    if (v_q[TAP_MID] && tap_mid) begin
       red_valid = adv;
       red_mask  = mask_q[TAP_MID];
       red_last  = last_q[TAP_MID];
@@ -685,7 +682,7 @@ module snr_vec_lane
       red_slot  = stage_slot[TAP_MID];
       if (is_fn(fn, VEC_MSE)) begin
         red_sum = rb_s10;
-      end else if (is_fn(fn, VEC_SMAX_FWD)) begin
+      end else if (is_fn(fn, VEC_SMAX_FWD) || (is_fn(fn, VEC_LN_FWD) && (pass_q[TAP_MID] == 2'd0))) begin
         red_sum = SUM_TERM_W'(a_s10);
       end else begin
         red_sum = ra_s10;

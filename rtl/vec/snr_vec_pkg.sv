@@ -28,9 +28,8 @@ package snr_vec_pkg;
   localparam int unsigned SLOT_W = $clog2(ROW_SLOTS);
 
   // LANE PIPELINE
-  // Stage numbers of the lane pipeline; the taps feed the row reductions.
+  // Stage numbers of the lane pipeline and of the taps into the row reductions.
   localparam int unsigned LANE_LAT = 20;
-  localparam int unsigned TAP_EARLY = 1;
   localparam int unsigned TAP_MID = 10;
   localparam int unsigned TAP_LATE = 18;
 

@@ -121,7 +121,6 @@ module snr_vec_seq
     logic              valid;
     logic              write;
     logic              row_end;
-    logic              mid;      // taps its row sum at stage TAP_MID
     logic [SLOT_W-1:0] slot;
     logic [15:0]       chunk;
   } track_t;
@@ -161,25 +160,8 @@ module snr_vec_seq
     end
   end
 
-  // TAP ORDER
-  // Softmax and LayerNorm forward tap pass 0 at stage TAP_EARLY and pass 1
-  // at TAP_MID into one set of row accumulators. A pass 0 chunk waits until
-  // every pass 1 chunk ahead of it has tapped, so the two never interleave.
-  logic two_taps;
-  logic mid_ahead;
-  logic tap_wait;
-
-  always_comb begin
-    two_taps  = (fn == VEC_SMAX_FWD) || (fn == VEC_LN_FWD);
-    mid_ahead = 1'b0;
-    for (int n = 0; n < TAP_MID - TAP_EARLY; n++) begin
-      mid_ahead = mid_ahead || (track_q[n].valid && track_q[n].mid);
-    end
-    tap_wait = two_taps && (walk_pass == 2'd0) && mid_ahead;
-  end
-
   assign halt           = error_here;
-  assign issue          = walk_valid && !halt && adv && lines_ok && rstd_ok && !tap_wait &&
+  assign issue          = walk_valid && !halt && adv && lines_ok && rstd_ok &&
                           (!needs_scalar || norm_error || norm_ready[walk_slot]);
   assign norm_take      = issue && needs_scalar && !norm_error;
   assign norm_take_slot = walk_slot;
@@ -279,7 +261,6 @@ module snr_vec_seq
           valid: issue,
           write: (walk_pass == fn_last_pass(fn)),
           row_end: walk_row_last,
-          mid: two_taps && (walk_pass == 2'd1),
           slot: walk_slot,
           chunk: walk_chunk
       };

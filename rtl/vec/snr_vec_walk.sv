@@ -44,7 +44,6 @@ module snr_vec_walk
 
   typedef enum logic [1:0] {
     G_IDLE,
-    G_PHASE,
     G_RUN,
     G_DONE
   } gen_state_e;
@@ -64,145 +63,6 @@ module snr_vec_walk
     end
   endfunction
 
-  // BLOCK GENERATOR
-  // Phase k runs pass 0 of group k, pass 1 of group k - 1 and pass 2 of
-  // group k - 2, each over the rows of its group. A group starts only at
-  // its pass 0, where a stop is taken.
-  gen_state_e              gen_q;
-  logic       [      15:0] phase_q;
-  logic       [      15:0] groups_q;
-  logic       [      15:0] group_q;
-  logic       [       1:0] gen_pass_q;
-  logic       [       1:0] member_q;  // row within the group
-  logic       [      15:0] gen_row_q;
-  logic       [      15:0] group_row_q;
-  logic       [      15:0] phase_row_q;
-  logic [3:0] [      15:0] gen_line_q;
-  logic [3:0] [      15:0] group_line_q;
-  logic [3:0] [      15:0] phase_line_q;
-  logic       [      15:0] started_q;
-  logic                    stopped_q;
-  logic       [      15:0] stop_row_q;
-
-  logic       [      15:0] first_pass;
-  logic                    enter_stop;
-  logic                    enter_ok;
-  logic                    gen_take;
-  logic                    group_end;
-  logic                    pass_up;
-
-  always_comb begin
-    first_pass = '0;
-    if (phase_q >= groups_q) begin
-      first_pass = phase_q - groups_q + 16'd1;
-    end
-    enter_stop = read_walk ? stop : (lead_stopped && (phase_q >= lead_started));
-    enter_ok   = read_walk || (phase_q < lead_started);
-    group_end  = (member_q == 2'(GROUP_ROWS - 1)) || ((gen_row_q + 16'd1) == rows);
-    pass_up    = (gen_pass_q != last_pass) && (group_q != '0);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gen_q       <= G_IDLE;
-      phase_q     <= '0;
-      groups_q    <= '0;
-      group_q     <= '0;
-      gen_pass_q  <= '0;
-      member_q    <= '0;
-      gen_row_q   <= '0;
-      group_row_q <= '0;
-      phase_row_q <= '0;
-      started_q   <= '0;
-      stopped_q   <= 1'b0;
-      stop_row_q  <= '0;
-    end else if (start) begin
-      gen_q       <= (first_row >= 32'(rows)) ? G_DONE : G_PHASE;
-      phase_q     <= '0;
-      groups_q    <= 16'((17'(rows) - 17'(first_row[15:0]) + 17'(GROUP_ROWS - 1)) >> $clog2(GROUP_ROWS));
-      phase_row_q <= first_row[15:0];
-      started_q   <= '0;
-      stopped_q   <= 1'b0;
-      stop_row_q  <= '0;
-    end else if (halt && (gen_q != G_IDLE)) begin
-      gen_q <= G_DONE;
-    end else begin
-      case (gen_q)
-        G_PHASE: begin
-          if ((first_pass > 16'(last_pass)) || (groups_q == '0)) begin
-            gen_q <= G_DONE;
-          end else if ((first_pass == '0) && enter_stop) begin
-            groups_q   <= phase_q;
-            stopped_q  <= 1'b1;
-            stop_row_q <= phase_row_q;
-          end else if ((first_pass != '0) || enter_ok) begin
-            gen_q       <= G_RUN;
-            gen_pass_q  <= first_pass[1:0];
-            group_q     <= phase_q - first_pass;
-            member_q    <= '0;
-            gen_row_q   <= phase_row_q - (first_pass << $clog2(GROUP_ROWS));
-            group_row_q <= phase_row_q - (first_pass << $clog2(GROUP_ROWS));
-            if (first_pass == '0) begin
-              started_q <= phase_q + 16'd1;
-            end
-          end
-        end
-        G_RUN: begin
-          if (gen_take) begin
-            if (!group_end) begin
-              member_q  <= member_q + 2'd1;
-              gen_row_q <= gen_row_q + 16'd1;
-            end else if (pass_up) begin
-              gen_pass_q  <= gen_pass_q + 2'd1;
-              group_q     <= group_q - 16'd1;
-              member_q    <= '0;
-              gen_row_q   <= group_row_q - 16'(GROUP_ROWS);
-              group_row_q <= group_row_q - 16'(GROUP_ROWS);
-            end else begin
-              gen_q       <= G_PHASE;
-              phase_q     <= phase_q + 16'd1;
-              phase_row_q <= phase_row_q + 16'(GROUP_ROWS);
-            end
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // Row lines follow the row moves above. A pass step goes back one group
-  // and a phase start up to two.
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < 4; s++) begin
-      if (start) begin
-        phase_line_q[s] <= base[s];
-      end else if ((gen_q == G_PHASE) && !((first_pass == '0) && (enter_stop || !enter_ok))) begin
-        case (first_pass[1:0])
-          2'd1:    gen_line_q[s] <= phase_line_q[s] - (pitch[s] << 2);
-          2'd2:    gen_line_q[s] <= phase_line_q[s] - (pitch[s] << 3);
-          default: gen_line_q[s] <= phase_line_q[s];
-        endcase
-        case (first_pass[1:0])
-          2'd1:    group_line_q[s] <= phase_line_q[s] - (pitch[s] << 2);
-          2'd2:    group_line_q[s] <= phase_line_q[s] - (pitch[s] << 3);
-          default: group_line_q[s] <= phase_line_q[s];
-        endcase
-      end else if ((gen_q == G_RUN) && gen_take) begin
-        if (!group_end) begin
-          gen_line_q[s] <= gen_line_q[s] + pitch[s];
-        end else if (pass_up) begin
-          gen_line_q[s]   <= group_line_q[s] - (pitch[s] << 2);
-          group_line_q[s] <= group_line_q[s] - (pitch[s] << 2);
-        end else begin
-          phase_line_q[s] <= phase_line_q[s] + (pitch[s] << 2);
-        end
-      end
-    end
-  end
-
-  // BLOCK PIPELINE
-  // Stage 1 holds the causal limit of the row, stage 2 its valid count and
-  // chunks. Blocks with no chunk to walk leave at stage 2.
   typedef struct packed {
     logic [15:0]       row;
     logic [1:0]        pass;
@@ -219,13 +79,151 @@ module snr_vec_walk
   logic               b1_move;
   logic               b2_move;
   logic               w_load;
+
+  // BLOCK GENERATOR
+  // Phase k holds pass 0 of group k, pass 1 of group k - 1 and pass 2 of
+  // group k - 2. Two-pass functions take the phase pass by pass, so a row's
+  // passes lie eleven row passes apart, and three-pass functions row by row,
+  // which puts them twelve apart and spreads the three-stream pass of
+  // LayerNorm forward over the other two. The generator tries one (pass,
+  // member) step a cycle and sends the valid ones on. A group starts only
+  // at its pass 0, where a stop is taken.
+  gen_state_e               gen_q;
+  logic       [       15:0] phase_q;
+  logic       [       15:0] groups_q;
+  logic       [       15:0] last_group_q;
+  logic       [        2:0] last_size_q;  // rows of the op's last group
+  logic       [        1:0] gen_pass_q;
+  logic       [        1:0] member_q;  // row within the group
+  logic       [       15:0] phase_row_q;  // first row of group phase_q
+  logic [3:0] [       15:0] phase_line_q;
+  logic [3:0] [       15:0] member_line_q;  // member_q * pitch
+  logic       [       15:0] started_q;
+  logic                     stopped_q;
+  logic       [       15:0] stop_row_q;
+
+  logic                     by_row;
+  logic       [       15:0] group;
+  logic                     group_ok;
+  logic                     step_ok;
+  logic                     entering;
+  logic                     enter_stop;
+  logic                     enter_ok;
+  logic                     finished;
+  logic                     gen_take;
+  logic                     step;
+  logic                     step_pass;
+  logic                     step_member;
+  logic       [       15:0] gen_row;
+  logic [3:0] [       15:0] gen_line;
+
+  always_comb begin
+    by_row     = (last_pass == 2'd2);
+    group      = phase_q - 16'(gen_pass_q);
+    group_ok   = (phase_q >= 16'(gen_pass_q)) && (group < groups_q);
+    step_ok    = group_ok && ((group != last_group_q) || (3'(member_q) < last_size_q));
+    entering   = (gen_pass_q == '0) && (member_q == '0) && (phase_q < groups_q);
+    enter_stop = read_walk ? stop : (lead_stopped && (phase_q >= lead_started));
+    enter_ok   = read_walk || (phase_q < lead_started);
+    finished   = (32'(phase_q) >= (32'(groups_q) + 32'(last_pass))) || (groups_q == '0);
+    gen_row    = phase_row_q - 16'({gen_pass_q, 2'b00}) + 16'(member_q);
+    for (int s = 0; s < 4; s++) begin
+      case (gen_pass_q)
+        2'd1:    gen_line[s] = phase_line_q[s] + member_line_q[s] - (pitch[s] << 2);
+        2'd2:    gen_line[s] = phase_line_q[s] + member_line_q[s] - (pitch[s] << 3);
+        default: gen_line[s] = phase_line_q[s] + member_line_q[s];
+      endcase
+    end
+    step_pass   = by_row ? 1'b1 : (member_q == 2'(GROUP_ROWS - 1));
+    step_member = by_row ? (gen_pass_q == last_pass) : 1'b1;
+  end
+
+  // A step moves on when it is sent, or at once when it holds no row.
+  assign gen_take = (gen_q == G_RUN) && step_ok && !(entering && (enter_stop || !enter_ok)) && !finished &&
+                    (!b1_valid_q || b1_move);
+  assign step     = (gen_q == G_RUN) && !finished && !(entering && (enter_stop || !enter_ok)) &&
+                    (gen_take || !step_ok);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_q        <= G_IDLE;
+      phase_q      <= '0;
+      groups_q     <= '0;
+      last_group_q <= '0;
+      last_size_q  <= '0;
+      gen_pass_q   <= '0;
+      member_q     <= '0;
+      phase_row_q  <= '0;
+      started_q    <= '0;
+      stopped_q    <= 1'b0;
+      stop_row_q   <= '0;
+    end else if (start) begin
+      gen_q        <= (first_row >= 32'(rows)) ? G_DONE : G_RUN;
+      phase_q      <= '0;
+      groups_q     <= 16'((17'(rows) - 17'(first_row[15:0]) + 17'(GROUP_ROWS - 1)) >> $clog2(GROUP_ROWS));
+      last_group_q <= 16'((17'(rows) - 17'(first_row[15:0]) - 17'd1) >> $clog2(GROUP_ROWS));
+      last_size_q  <= 3'(2'(rows - first_row[15:0] - 16'd1)) + 3'd1;
+      gen_pass_q   <= '0;
+      member_q     <= '0;
+      phase_row_q  <= first_row[15:0];
+      started_q    <= '0;
+      stopped_q    <= 1'b0;
+      stop_row_q   <= '0;
+    end else if (halt && (gen_q != G_IDLE)) begin
+      gen_q <= G_DONE;
+    end else if (gen_q == G_RUN) begin
+      if (finished) begin
+        gen_q <= G_DONE;
+      end else if (entering && enter_stop) begin
+        groups_q   <= phase_q;
+        stopped_q  <= 1'b1;
+        stop_row_q <= phase_row_q;
+      end else if (step) begin
+        if (entering) begin
+          started_q <= phase_q + 16'd1;
+        end
+        if (step_pass) begin
+          gen_pass_q <= (gen_pass_q == last_pass) ? '0 : gen_pass_q + 2'd1;
+        end
+        if (step_member) begin
+          member_q <= member_q + 2'd1;
+        end
+        if (step_pass && step_member && (gen_pass_q == last_pass) && (member_q == 2'(GROUP_ROWS - 1))) begin
+          phase_q     <= phase_q + 16'd1;
+          phase_row_q <= phase_row_q + 16'(GROUP_ROWS);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 4; s++) begin
+      if (start) begin
+        phase_line_q[s]  <= base[s];
+        member_line_q[s] <= '0;
+      end else if ((gen_q == G_RUN) && step && step_member) begin
+        if (member_q == 2'(GROUP_ROWS - 1)) begin
+          member_line_q[s] <= '0;
+          if (step_pass && (gen_pass_q == last_pass)) begin
+            phase_line_q[s] <= phase_line_q[s] + (pitch[s] << 2);
+          end
+        end else begin
+          member_line_q[s] <= member_line_q[s] + pitch[s];
+        end
+      end
+    end
+  end
+
+  // BLOCK PIPELINE
+  // Stage 1 holds the causal limit of the row, stage 2 its valid count and
+  // chunks. Blocks with no chunk to walk leave at stage 2.
+
   logic        [15:0] b1_count;
   logic        [15:0] b1_chunks;
   logic               b1_keep;
 
   assign b2_move  = b2_valid_q && w_load;
   assign b1_move  = b1_valid_q && (!b2_valid_q || b2_move);
-  assign gen_take = (gen_q == G_RUN) && (!b1_valid_q || b1_move);
 
   always_comb begin
     b1_count  = count_of(b1_limit_q);
@@ -252,8 +250,8 @@ module snr_vec_walk
 
   always_ff @(posedge clk) begin
     if (gen_take) begin
-      b1_q       <= '{row: gen_row_q, pass: gen_pass_q, line: gen_line_q};
-      b1_limit_q <= 34'(gen_row_q) + 34'(signed'(c1)) + 34'sd1;
+      b1_q       <= '{row: gen_row, pass: gen_pass_q, line: gen_line};
+      b1_limit_q <= 34'(gen_row) + 34'(signed'(c1)) + 34'sd1;
     end
     if (b1_move) begin
       b2_q        <= b1_q;
