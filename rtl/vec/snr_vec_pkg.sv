@@ -10,8 +10,11 @@ package snr_vec_pkg;
   localparam int unsigned SUMB_ACC_W = SUMB_TERM_W + ROW_LOG2;
   localparam int unsigned LOSS_W = 64;
   // A read response queue entry is reserved for every line between the
-  // request register and the line holds, so its depth follows the read latency.
-  localparam int unsigned RD_DEPTH = SPAD_RD_LAT + 4;
+  // request register and the line holds. Beyond the read latency the queue
+  // lets the reads run ahead through the one-stream passes, so the
+  // three-stream pass of LayerNorm forward finds its lines waiting. 32 lines
+  // fill the register-file macros that nine lines took.
+  localparam int unsigned RD_DEPTH = 32;
   localparam int unsigned WR_DEPTH = 4;  // lines per write queue
   localparam int unsigned RSTD_DEPTH = 8;  // rstd values of LayerNorm forward reserved at issue
   localparam int unsigned NUM_HOLDS = 4;  // streams 0..2, and the single-line stream

@@ -110,7 +110,10 @@ module snr_vec_rd
   );
 
   // REQUEST CHOICE
-  // At one position the rstd line goes first, then streams 0, 1 and 2.
+  // At one position the rstd line goes first, then streams 2, 1 and 0. The
+  // broadcast rows of LayerNorm thus queue ahead of the row's own line, and
+  // their deeper holds take them while stream 0 still drains a one-stream
+  // pass.
   logic [ 3:0] needs;
   logic [ 3:0] done_q;
   logic [ 3:0] pending;
@@ -129,7 +132,14 @@ module snr_vec_rd
       needs[s+1] = streams[s] && ((walk_chunk & ((16'd1 << cpl_log2) - 16'd1)) == '0);
     end
     pending = needs & ~done_q;
-    pick    = pending & (~pending + 4'd1);
+    pick    = '0;
+    for (int k = 0; k < 4; k++) begin
+      logic [1:0] bit_index;
+      bit_index = (k == 0) ? 2'd0 : 2'(4 - k);
+      if ((pick == '0) && pending[bit_index]) begin
+        pick[bit_index] = 1'b1;
+      end
+    end
     pick_line = walk_line[HOLD_LINE];
     pick_tag  = 2'(HOLD_LINE);
     for (int s = 0; s < 3; s++) begin
@@ -239,11 +249,12 @@ module snr_vec_rd
 
   // LINE HOLDS
   // Two lines per stream: the one the lanes read and the next, so a stream
-  // moves to its next line without a gap.
+  // moves to its next line without a gap. Streams 1 and 2 hold four, so
+  // LayerNorm forward can load gamma and beta lines ahead of its last pass.
   logic [NUM_HOLDS-1:0]      hold_in_ready;
   logic [NUM_HOLDS-1:0]      hold_push;
   logic [NUM_HOLDS-1:0]      hold_pop;
-  logic [NUM_HOLDS-1:0][1:0] hold_count;
+  logic [NUM_HOLDS-1:0][3:0] hold_count;
   logic                      place;
 
   assign place = data_valid && !flush && hold_in_ready[tag];
@@ -253,8 +264,10 @@ module snr_vec_rd
     assign hold_push[h] = place && (tag == 2'(h));
     assign hold_pop[h]  = hold_full[h] && (flush || hold_free[h]);
 
+    localparam int unsigned HOLD_DEPTH = (h == 0) ? 8 : ((h == 1) || (h == 2)) ? 4 : 2;
+
     snr_fifo #(
-        .DEPTH(2),
+        .DEPTH(HOLD_DEPTH),
         .WIDTH(LINE_BITS)
     ) u_hold (
         .clk      (clk),
@@ -265,8 +278,12 @@ module snr_vec_rd
         .out_valid(hold_full[h]),
         .out_ready(hold_pop[h]),
         .out_data (hold_line[h]),
-        .count    (hold_count[h])
+        .count    (hold_count[h][$clog2(HOLD_DEPTH+1)-1:0])
     );
+
+    if (HOLD_DEPTH < 8) begin : g_count_top
+      assign hold_count[h][3:$clog2(HOLD_DEPTH+1)] = '0;
+    end
   end
 
   assign idle = !rd_req_valid && (used_q == '0) && (hold_full == '0);
