@@ -1075,6 +1075,96 @@ struct Suite {
     report("reset_mid_op", *b);
   }
 
+  // One op of INT16 rows at binary point 10 for the rate tests, refs packed
+  // one after another from line 100, broadcast rows as one row.
+  VecOp rate_op(Bench &b, int fn, int rows, int cols, int flags) {
+    VecOp op;
+    op.fn = uint8_t(fn);
+    op.flags = uint8_t(flags);
+    op.rows = uint16_t(rows);
+    op.cols = uint16_t(cols);
+    op.c0 = 16;
+    op.c1 = (fn == LN_FWD || fn == LN_BWD) ? int32_t(uint32_t(std::llround(2147483648.0 / cols))) : 0;
+    uint8_t used = 0x09;
+    switch (fn) {
+      case LN_FWD: used = 0x3f; break;
+      case LN_BWD: used = 0x1f; break;
+      case GELU: used = 0x19; break;
+      case SMAX_FWD: case SCALE: case CONVERT: used = 0x09; break;
+      default: used = 0x0b; break;
+    }
+    uint32_t lpr = uint32_t((cols * 2 + 63) / 64);
+    uint32_t at = 100;
+    for (int k = 0; k < 6; k++) {
+      if (!(used >> k & 1)) continue;
+      bool line_ref = (fn == LN_FWD && k == 5) || (fn == LN_BWD && k == 4);
+      bool one_row = (k == 1 && (fn == LN_FWD || fn == LN_BWD)) || (k == 2 && fn == LN_FWD);
+      op.r[k] = {at, uint16_t(line_ref ? 1 : lpr), 1, 10};
+      at += (one_row ? 1 : uint32_t(rows)) * (line_ref ? 1 : lpr) + 1;
+      b.fill_ref(op.r[k], rows, line_ref ? 1 : cols, one_row, 1);
+    }
+    if (at > uint32_t(b.lines())) b.fail("rate op does not fit the scratchpad");
+    return op;
+  }
+
+  // Rows of 64, 128 and 256 elements in ops of 128 rows (T of the reference
+  // layer), against one chunk a cycle in every pass. Figures only: the
+  // bound is in the top-level perf test.
+  void row_rates() {
+    auto b = bench(14);
+    b->load_all(0);
+    const struct {
+      const char *name;
+      int fn, passes;
+    } fns[] = {{"softmax fwd", SMAX_FWD, 3}, {"softmax bwd", SMAX_BWD, 2}, {"layernorm fwd", LN_FWD, 3},
+               {"layernorm bwd", LN_BWD, 2}};
+    std::printf("  %-14s %5s %5s %8s %9s %9s %7s\n", "function", "rows", "cols", "cycles", "cyc/elem", "chunk", "ratio");
+    for (const auto &f : fns) {
+      for (int cols : {64, 128, 256}) {
+        VecOp op = rate_op(*b, f.fn, 128, cols, 0);
+        OpRun got = b->run(op, 0, 0, 0, -1, f.name);
+        double per = double(got.cycles) / (128.0 * cols);
+        double chunk = double(f.passes) / lanes;
+        std::printf("  %-14s %5d %5d %8llu %9.3f %9.3f %7.3f\n", f.name, 128, cols, (unsigned long long)got.cycles,
+                    per, chunk, per / chunk);
+        if (b->errors()) break;
+      }
+    }
+    report("row_rates", *b);
+  }
+
+  // Many short rows back to back, from one element to a few chunks, first
+  // with no backpressure for the figures, then with random grants.
+  void short_rows() {
+    auto b = bench(15);
+    b->load_all(0);
+    const struct {
+      const char *name;
+      int fn, flags;
+    } fns[] = {{"softmax fwd", SMAX_FWD, 0}, {"softmax causal", SMAX_FWD, FLAG_CAUSAL},
+               {"softmax bwd", SMAX_BWD, 0}, {"layernorm fwd", LN_FWD, 0},
+               {"layernorm bwd", LN_BWD, 0}, {"gelu", GELU, 0},
+               {"add", ADD, 0}, {"mse", MSE, 0}};
+    const int rows = 131;
+    std::vector<int> widths = {1, lanes, lanes + 1, 2 * lanes + 1, 24};
+    if (lanes > 1) widths.insert(widths.begin() + 1, lanes - 1);
+    std::printf("  %-14s %5s %5s %8s %9s %9s\n", "function", "rows", "cols", "cycles", "cyc/elem", "cyc/row");
+    for (const auto &f : fns) {
+      for (int cols : widths) {
+        b->set_ready(1.0, 1.0);
+        VecOp op = rate_op(*b, f.fn, rows, cols, f.flags);
+        OpRun got = b->run(op, 0, 0, 0, -1, f.name);
+        std::printf("  %-14s %5d %5d %8llu %9.3f %9.2f\n", f.name, rows, cols, (unsigned long long)got.cycles,
+                    double(got.cycles) / (double(rows) * cols), double(got.cycles) / rows);
+        b->set_ready(0.5, 0.6);
+        op = rate_op(*b, f.fn, rows, cols, f.flags);
+        b->run(op, 0, 0, 0, -1, f.name);
+        if (b->errors()) break;
+      }
+    }
+    report("short_rows", *b);
+  }
+
   // Cycles of a few reference-workload shapes with no backpressure.
   void throughput() {
     auto b = bench(13);
@@ -1156,6 +1246,8 @@ int main(int argc, char **argv) {
       {"stop_resume", [&] { s.stop_resume(120 * scale); }},
       {"random_functions", [&] { s.random_functions(600 * scale); }},
       {"throughput", [&] { s.throughput(); }},
+      {"row_rates", [&] { s.row_rates(); }},
+      {"short_rows", [&] { s.short_rows(); }},
   };
   for (const auto &t : tests)
     if (only.empty() || only == t.first) t.second();
