@@ -75,8 +75,11 @@ VecArgs shape_op(VecJob& job, unsigned fn, unsigned rows, unsigned cols, uint8_t
 
 }  // namespace
 
-// Vector busy cycles per element of each function on rows of 64, 256 and
-// 1,024 elements. Every result is also checked against the model.
+// Vector busy cycles per element of each function, checked against the
+// model. Softmax, softmax backward and both LayerNorm passes must run within
+// 10% of one chunk a cycle on rows of 64, 128 and 256 elements, in ops of 128
+// rows (T of the reference layer) in the large build and 32 in the small one.
+// The other functions are measured on rows of 64, 256 and 1,024 elements.
 SNR_TEST(perf_vec, kGroupPerf, 40000000) {
   const Layout layout = common_setup(h);
   {
@@ -86,15 +89,18 @@ SNR_TEST(perf_vec, kGroupPerf, 40000000) {
     h.expect_status(slot, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "table job");
   }
 
+  constexpr double kMargin = 1.10;
   const VecShape shapes[] = {
       {"softmax fwd", SNR_VEC_SMAX_FWD, 3}, {"softmax bwd", SNR_VEC_SMAX_BWD, 2}, {"layernorm fwd", SNR_VEC_LN_FWD, 3},
       {"layernorm bwd", SNR_VEC_LN_BWD, 2}, {"gelu", SNR_VEC_GELU, 1},          {"mse", SNR_VEC_MSE, 1},
       {"add", SNR_VEC_ADD, 1},
   };
-  const unsigned rows = h.build.large() ? 16 : 4;
   const unsigned lanes = h.build.vec_lanes;
   for (const VecShape& s : shapes) {
-    for (unsigned cols : {64u, 256u, 1024u}) {
+    const bool bounded = s.passes > 1;
+    const unsigned rows = bounded ? (h.build.large() ? 128 : 32) : (h.build.large() ? 16 : 4);
+    const unsigned widths[3] = {64u, bounded ? 128u : 256u, bounded ? 256u : 1024u};
+    for (unsigned cols : widths) {
       VecJob job(h, layout, SNR_CLASS_TRAIN);
       uint8_t flags = 0;
       job.op(shape_op(job, s.fn, rows, cols, flags), flags);
@@ -104,11 +110,14 @@ SNR_TEST(perf_vec, kGroupPerf, 40000000) {
       h.expect_status(slot, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, std::string(s.name) + " job");
       job.compare();
       const double elements = double(rows) * cols;
-      std::printf("  %-14s %2u x %-5u %7llu vector cycles, %.3f cycles per element (one chunk a cycle: %.3f)\n",
-                  s.name, rows, cols, static_cast<unsigned long long>(busy), busy / elements,
-                  double(s.passes) / lanes);
-      h.note(std::string(s.name) + " " + std::to_string(rows) + " x " + std::to_string(cols) + ": " +
-             std::to_string(busy) + " vector cycles");
+      const double chunk = double(s.passes) / lanes;
+      std::printf("  %-14s %3u x %-5u %7llu vector cycles, %.3f cycles per element (one chunk a cycle: %.3f)\n",
+                  s.name, rows, cols, static_cast<unsigned long long>(busy), busy / elements, chunk);
+      const std::string shape = std::string(s.name) + " " + std::to_string(rows) + " x " + std::to_string(cols);
+      h.note(shape + ": " + std::to_string(busy) + " vector cycles");
+      if (bounded) {
+        h.expect(busy / elements <= kMargin * chunk, shape + ": within 10% of one chunk a cycle");
+      }
     }
   }
   h.finish();
