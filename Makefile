@@ -223,6 +223,7 @@ PNR_RUNS ?= \
   small.snr_vec_walk \
   small.snr_vec_red \
   small.snr_vec_rd \
+  small.snr_vec_hold \
   small.snr_vec_wasm \
   small.snr_vec_seq \
   small.snr_vec_tables \

@@ -1,4 +1,4 @@
-// Scratchpad reads of a vector op: line requests, response queue and per-stream line holds.
+// Scratchpad reads of a vector op: line requests and the response queue in front of the line holds.
 module snr_vec_rd
   import snr_pkg::*;
   import snr_vec_pkg::*;
@@ -248,43 +248,22 @@ module snr_vec_rd
   );
 
   // LINE HOLDS
-  // Two lines per stream: the one the lanes read and the next, so a stream
-  // moves to its next line without a gap. Streams 1 and 2 hold four, so
-  // LayerNorm forward can load gamma and beta lines ahead of its last pass.
-  logic [NUM_HOLDS-1:0]      hold_in_ready;
-  logic [NUM_HOLDS-1:0]      hold_push;
-  logic [NUM_HOLDS-1:0]      hold_pop;
-  logic [NUM_HOLDS-1:0][3:0] hold_count;
-  logic                      place;
+  logic place;
 
-  assign place = data_valid && !flush && hold_in_ready[tag];
-  assign pop   = data_valid && (flush || place);
+  assign pop = data_valid && (flush || place);
 
-  for (genvar h = 0; h < NUM_HOLDS; h++) begin : g_hold
-    assign hold_push[h] = place && (tag == 2'(h));
-    assign hold_pop[h]  = hold_full[h] && (flush || hold_free[h]);
-
-    localparam int unsigned HOLD_DEPTH = (h == 0) ? 8 : ((h == 1) || (h == 2)) ? 4 : 2;
-
-    snr_fifo #(
-        .DEPTH(HOLD_DEPTH),
-        .WIDTH(LINE_BITS)
-    ) u_hold (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (hold_push[h]),
-        .in_ready (hold_in_ready[h]),
-        .in_data  (data_line),
-        .out_valid(hold_full[h]),
-        .out_ready(hold_pop[h]),
-        .out_data (hold_line[h]),
-        .count    (hold_count[h][$clog2(HOLD_DEPTH+1)-1:0])
-    );
-
-    if (HOLD_DEPTH < 8) begin : g_count_top
-      assign hold_count[h][3:$clog2(HOLD_DEPTH+1)] = '0;
-    end
-  end
+  snr_vec_hold u_hold (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .line_valid(data_valid),
+      .line_tag  (tag),
+      .line_data (data_line),
+      .line_taken(place),
+      .hold_line (hold_line),
+      .hold_full (hold_full),
+      .hold_free (hold_free)
+  );
 
   assign idle = !rd_req_valid && (used_q == '0) && (hold_full == '0);
 
@@ -292,6 +271,6 @@ module snr_vec_rd
   // reservation keeps ready.
   logic unused;
   assign unused = ^{walk_row, walk_slot, walk_done, walk_count, walk_chunks, walk_pass_last,
-                    walk_row_last, walk_stop_row, data_in_ready, tag_in_ready, tag_valid, data_count, tag_count, hold_count};
+                    walk_row_last, walk_stop_row, data_in_ready, tag_in_ready, tag_valid, data_count, tag_count};
 
 endmodule

@@ -25,6 +25,7 @@ SOURCES := \
   $(RTL)/vec/snr_vec_mul.sv \
   $(RTL)/vec/snr_vec_tidx.sv \
   $(RTL)/vec/snr_vec_walk.sv \
+  $(RTL)/vec/snr_vec_hold.sv \
   $(RTL)/vec/snr_vec_rd.sv \
   $(RTL)/vec/snr_vec_seq.sv \
   $(RTL)/vec/snr_vec_lane.sv \
