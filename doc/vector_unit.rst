@@ -16,16 +16,18 @@ module              job
 ==================  =========================================================
 ``snr_vec``         top, with the port list of ``u_vec`` in the block top
 ``snr_vec_ctrl``    op port, field and window checks, bank latch, response
-``snr_vec_walk``    row group, pass and chunk walk, used twice
-``snr_vec_rd``      read requests, response queue and per-stream line holds
+``snr_vec_walk``    phase, row, pass and chunk walk, used twice
+``snr_vec_rd``      read requests and the response queue
+``snr_vec_hold``    per-stream line holds
 ``snr_vec_seq``     row sequencer: issues chunks into the lanes, handles stop
 ``snr_vec_lane``    one lane: load, pre-add, table lookup, three multipliers,
                     store
 ``snr_vec_tidx``    table index, interpolation fraction and range policy
 ``snr_vec_mul``     pipelined signed multiplier from 17 x 17 partial products
 ``snr_vec_red``     row reductions and the MSE loss register
-``snr_vec_norm``    per-row scalar math, the reciprocal and rsqrt lookups and
-                    the scalar slots
+``snr_vec_norm``    per-row scalar math pipeline and the scalar slots
+``snr_vec_look``    reciprocal and rsqrt interpolation, second product of
+                    LayerNorm backward, rstd
 ``snr_vec_tables``  table bank state, image load, reciprocal and rsqrt RAMs
 ``snr_vec_wasm``    write assembly and the write port
 ``snr_vec_pkg``     local types, function decode and fixed-point helpers
@@ -40,18 +42,30 @@ a lane count times an element size always divides 64 bytes, a chunk never
 spans two lines.
 
 The read side walks the op ahead of the lanes and requests each line once,
-in the order the lanes will need it. Responses go into a queue of
-``SPAD_RD_LAT + 4`` lines (nine at the read latency of five),
-and each request reserves its place there before it is sent, because the
-read port has no backpressure. The queue's 4,608 bits are over the flop
-limit, so it is a ``snr_fifo_ram``: the lines wait in ``snr_ram_1r1w`` (12
-``fakeregfile_32x46`` on ASAP7) behind a two-line output stage, with the
-handshake and count of ``snr_fifo`` cycle for cycle. A loader moves lines
-from the queue into two-line holds, one per stream (refs ``r0``, ``r1``
-and ``r2``) and one for single lines (the rstd line of LayerNorm backward
-and table images). The issue side takes a chunk when the holds of its
-streams are filled, picks each lane's element out of the held lines, and
-frees a hold entry after the last chunk of that line.
+in the order the lanes will need it. Where one chunk position needs several
+lines, the rstd line goes first, then streams 2, 1 and 0. Responses go into
+a queue of 32 lines, and each request reserves its place there before it is
+sent, because the read port has no backpressure. The queue is a
+``snr_fifo_ram``: the lines wait in ``snr_ram_1r1w`` (12
+``fakeregfile_32x46`` on ASAP7, the same macros that the earlier nine-line
+queue took) behind a two-line output stage, with the handshake and count of
+``snr_fifo`` cycle for cycle. A loader moves one line a cycle from the queue
+into the holds of ``snr_vec_hold``, one per stream (refs ``r0``, ``r1`` and
+``r2``) and one for single lines (the rstd line of LayerNorm backward and
+table images). The issue side takes a chunk when the holds of its streams
+are filled, picks each lane's element out of the held lines, and frees a
+hold entry after the last chunk of that line.
+
+The holds are deeper than the two lines a stream needs to move on without a
+gap: eight for stream 0 and four for streams 1 and 2. The reason is the
+last pass of LayerNorm forward, which reads three streams, 1.5 lines a
+cycle for INT16 rows in the large build. The loader moves one line a cycle,
+so that pass must find part of its lines held already. With the deeper
+holds the loader gets past the one-stream passes ahead of it, which use 0.5
+lines a cycle, and loads gamma and beta (queued first) and the row's own
+lines in advance. Averaged over the three passes LayerNorm forward reads
+0.83 lines a cycle, so the read port keeps up. The extra read itself stays,
+because removing it would need gamma and beta held for a whole row.
 
 The lanes are one fixed pipeline of 20 stages. All stages move together on
 the ``adv`` signal, which drops only when the write queues are nearly full.
@@ -60,23 +74,50 @@ queued for the write port, one queue per output ref and one for rstd lines.
 An rstd line has a single nonzero element, so its queue holds only the line
 address and that element.
 
-Rows are taken in groups of ``ROW_SLOTS`` (4) consecutive rows, starting at
-the op's start row. Within a group the walk runs pass 0 of every row, then
-pass 1 of every row, and so on, and the next group starts after the last
-pass of the last row. Both walks (reads and lane issue) use this order.
+Row order
+---------
+
+Rows start in groups of four consecutive rows from the op's start row, as
+the interface specification requires for stops. The walk runs in phases.
+Phase ``k`` holds pass 0 of group ``k``, pass 1 of group ``k - 1`` and pass
+2 of group ``k - 2``, so up to three groups are in flight. Within a phase:
+
+* two-pass functions (softmax backward, LayerNorm backward) take pass 0 of
+  the four rows, then pass 1 of the four rows, which puts 11 row passes
+  between a row's two passes
+* three-pass functions (softmax forward, LayerNorm forward) take the rows
+  in turn and the passes of each row in turn, which puts 12 row passes
+  between a row's passes and spreads the three-stream pass of LayerNorm
+  forward between two one-stream passes
+* single-pass functions take their four rows in order
 
 A pass that needs per-row scalars (the max, a sum, mean, variance,
 reciprocal or rsqrt) waits at its first chunk until ``snr_vec_norm`` has
-computed them from the reductions of that row's pass before. With the group
-order, the passes of the other rows of the group run while one row's
-reductions drain and its scalars are computed, so the lanes see no gap once
-the other rows' passes are longer than that latency (about 15 to 35 cycles).
-Each row keeps its scalars in slot ``row mod ROW_SLOTS``, and every lane
-stage that reads a scalar selects the slot of the chunk it holds. The chunk
-track of the sequencer carries the slot down the pipeline. A slot is written
-again only by the row four rows later, whose first result reaches the
-per-row math after every chunk of the earlier row has passed the stages
-that read that scalar.
+computed them from the reductions of that row's pass before. That takes
+about 36 cycles from the row pass's last chunk (44 in LayerNorm backward,
+which taps late). The row passes in between cover it once a row pass is
+four chunks or more, which is a 64-element row in the large build and a
+16-element row in the small one.
+
+Both walks (reads and lane issue) produce the same order. Each is a
+generator that tries one (pass, row) step a cycle and a two-stage block
+pipeline that computes the row's valid count, ahead of a chunk counter, so
+consecutive row passes follow without a gap. A group starts only at its
+pass 0. The read walk, which runs ahead, takes a stop there, and the lane
+walk starts a group only once the read walk has started it, and stops where
+the read walk stopped. Every line read is therefore used.
+
+Each row keeps its scalars in slot ``row mod 16``, and every lane stage that
+reads a scalar selects the slot of the chunk it holds. The chunk track of
+the sequencer carries the slot down the pipeline. At most 12 rows are in
+flight, and a slot is written again only by the row 16 rows later, whose
+first result comes at least 12 row passes after the last chunk of the
+earlier row, by then past stage 12, the last stage that reads a scalar.
+
+All reductions but LayerNorm backward's tap at stage 10, and pass 0 of
+softmax and LayerNorm forward takes x through multiplier A (times one) to
+get there. Row passes of different passes therefore reach the row
+accumulators one after another, in issue order, and never interleave.
 
 Passes
 ------
@@ -96,14 +137,18 @@ LayerNorm bwd    2       ``r0 r1 r2``, ``r0 r1 r2``       ``A`` and ``B``
 ===============  ======  ===============================  ====================
 
 Results are written only in the last pass. LayerNorm backward reads its rstd
-line just before its last pass. LayerNorm forward writes its rstd line when
-``rstd`` is known, before the last pass of the row starts.
+line just before its last pass, and the lane issue loads element 0 into the
+row's slot with the pass's first chunk. LayerNorm forward writes its rstd
+line when ``rstd`` is known, before the last pass of the row starts. The
+per-row math cannot wait, so the row's entry in the rstd queue (eight
+entries) is reserved when its variance pass starts, and that pass waits
+while all eight are reserved.
 
 In softmax with CAUSAL set, only chunks holding a valid element are read.
 The passes before the last walk only those chunks, and the last pass walks
 every chunk of the row and writes zeros past the valid elements. A
-row with no valid element, or with ``S <= 0``, is written as zeros without
-lookups.
+row with no valid element, or with ``S <= 0``, is written as zeros, and no
+lookup of it counts a saturation.
 
 A row of LayerNorm forward is all-equal when the minimum and the maximum of
 its elements are equal. This is the specification's rule, since it then
@@ -168,8 +213,12 @@ where a row group would start: every row already started completes with all
 its writes, and then the unit answers ``RSP_STOPPED`` with ``next`` set to the
 first row not started, which is the start row plus a multiple of four. If no
 row is left the answer is ``RSP_DONE``. A table load is one work unit and
-ignores stop. A stop therefore waits for up to four rows rather than one,
-about 3,100 cycles for 1,024-element LayerNorm rows in the small build.
+ignores stop. The read walk takes the stop at the next group it would
+start, and every group it has started completes. Up to three groups are in
+flight, and the read side runs up to 50 lines ahead of the lanes, so it may
+have started one more. For 1,024-element LayerNorm rows in the small build
+a stop can therefore wait about 9,000 cycles, against 3,100 when one group
+ran at a time.
 
 An op latches, for each table, the active bank of its class when it first
 starts. The banks travel in ``ctx``:
@@ -194,11 +243,12 @@ Errors during a run
 
 The only error found after the checks is ``v <= 0`` in LayerNorm forward.
 That row and the rows after it are not written (nor is that row's rstd), the
-rows before it are complete, and the answer is ``ERR_BAD_OP``. The failing
-row may have rows of its own group before it whose last pass has not run
-yet. The per-row math drops every result after the error, and the lane walk
-stops only when it reaches the failing row's last pass, which comes after
-those rows' last passes.
+rows before it are complete, and the answer is ``ERR_BAD_OP``. Earlier rows
+of its own and the previous group may not have run their last pass yet.
+The per-row math raises the error in row order at the end of its pipeline
+and then drops every later result. From then on no pass waits for scalars,
+and the lane walk stops only when it reaches the failing row's last pass,
+which comes after every earlier row's last pass.
 
 Saturation
 ~~~~~~~~~~
@@ -284,16 +334,46 @@ A training start clears the register and wins over an add in the same cycle.
 Per-row math
 ------------
 
-``snr_vec_norm`` computes one row's scalars at a time with a 48 x 33
-multiplier (``mean``, ``var``, ``m1``, ``m2``) and a lookup pipeline into the
-reciprocal or rsqrt RAM. Row results wait in a queue of ``ROW_SLOTS``
-entries, enough because a row has at most one result outstanding before its
-next pass. A result takes from 2 cycles (softmax max) to about 25 cycles
-(LayerNorm variance with the rsqrt lookup and the rstd store), so for short
-rows in the large build the per-row math, not the lanes, sets the rate.
-The normalizations follow the specification: ``p`` is a priority encode of
-``S`` or ``v``, ``q`` a shift, and ``rstd`` a rounding shift or a saturating
-left shift of ``t``.
+``snr_vec_norm`` takes one row result a cycle into a fixed pipeline of 20
+stages, so rows follow each other through the scalar stages in order and
+none waits for another. Every result passes every stage, and each stage
+works only on the kinds that need it:
+
+======  ===================================================================
+stages  work
+======  ===================================================================
+1       decode of the result: softmax max or sum, softmax backward ``G``,
+        LayerNorm sum (with the all-equal test), ``V`` clamp or ``A`` and
+        ``sat_48(B)``
+2-5     48 x 33 product with ``c1``
+6       ``rnd(., 31)`` and ``sat_32``: ``mean``, ``var`` or ``m1``. The
+        offset field of the slot is written here.
+7       ``v = sat_32(var + c0)`` and the ``v <= 0`` test
+8       leading one of ``S`` or ``v``, and ``h``
+9       normalizing shift to ``q``
+10-19   ``snr_vec_look``: segment and RAM read (two stages), operands,
+        48 x 33 product (``d * f``, or ``sat_48(B) * c1`` for ``m2``), rounding
+        shift, add and range policy, then ``rstd`` from ``t`` and ``h``
+20      slot fields, ready bit, zero-row bit, error, rstd push
+======  ===================================================================
+
+Slot fields are shared by the functions:
+
+==========  ========================================  ==================
+field       holds                                     read at stage
+==========  ========================================  ==================
+``offset``  softmax max or ``G``, LayerNorm ``mean``  1 (10 for ``m1``)
+            or ``m1``
+``factor``  LayerNorm ``t`` or ``m2``                 4
+``scale``   softmax reciprocal, LayerNorm backward    12
+            ``rstd``
+``shift``   softmax ``p``, or ``16 + h``              4 or 12
+==========  ========================================  ==================
+
+A ready bit per slot is set at stage 20 and cleared when the pass that
+needs it takes its first chunk. The normalizations follow the
+specification: ``p`` is a priority encode of ``S`` or ``v``, ``q`` a shift,
+and ``rstd`` a rounding shift or a saturating left shift of ``t``.
 
 Lane pipeline
 -------------
@@ -301,13 +381,14 @@ Lane pipeline
 =========  ====================================================================
 stages     work
 =========  ====================================================================
-1          element load to Q16.16 (early reduction tap)
+1          element load to Q16.16
 2          pre-add: ``x + y``, ``x - y``, ``x - m``, ``da - G``, ``x - mean``
 3-4        table offset, segment and policy; RAM read
-5          operands of multipliers A and B
+5          operands of multipliers A and B (x and 1.0 in pass 0 of softmax
+           and LayerNorm forward)
 6-8        multipliers A and B (four 17 x 17 products, two adder levels)
 9          rounding shift
-10         add ``v`` or ``w``, saturate, table policies (middle tap)
+10         add ``v`` or ``w``, saturate, table policies (reduction tap)
 11-12      ``sat(sat(g - m1) - xhat * m2)`` of LayerNorm backward
 13         operands of multiplier C
 14-16      multiplier C
@@ -325,9 +406,8 @@ is the specification's ``floor((x + 2^(s-1)) / 2^s)``.
 Program rules
 -------------
 
-Rows overlap in the pipeline: every pass of the later rows of a group, and
-the first pass of the next group, may read before the last writes of row
-``r`` land. An output row must therefore not share a line with an input row
+Rows overlap in the pipeline: the passes of later rows of up to three
+groups may read before the last writes of row ``r`` land. An output row must therefore not share a line with an input row
 of a later row of the same op. An output ref equal to a row input ref
 (same line, pitch and format, with a pitch of at least one row's lines) is
 allowed and gives the same result as separate output lines. The interface
@@ -336,58 +416,57 @@ specification gives the exact rule.
 Measured throughput
 -------------------
 
-Cycles per element of one op of 16 rows, INT16 data, from the ``throughput``
-test of the unit testbench (``make -C dv/unit/vec run``, seed 1, which
-``make test`` runs) with no backpressure, including op checks and drain.
-"Before" is the unit with one row at a time, "after" the row groups. The
-last column is one chunk a cycle in every pass.
+Cycles per element of one op of 128 rows (T of the reference layer), INT16
+data, from the ``row_rates`` test of the unit testbench
+(``make -C dv/unit/vec run``, seed 1, which ``make test`` runs) with no
+backpressure, including op checks and drain. "Chunk" is one chunk a cycle
+in every pass, and the ratio is the first over the second.
 
-===================  =====  ======  ======  ======  ======  =============
-function             cols   small   small   large   large   one chunk a
-                            before  after   before  after   cycle, small
-                                                            / large
-===================  =====  ======  ======  ======  ======  =============
-softmax fwd          64     1.309   0.793   0.809   0.391   0.750 / 0.188
-softmax fwd          256    0.890   0.761   0.343   0.198
-softmax fwd          1024   0.785   0.753   0.226   0.190
-softmax bwd          64     0.794   0.544   0.450   0.196   0.500 / 0.125
-softmax bwd          256    0.573   0.511   0.206   0.136
-softmax bwd          1024   0.518   0.503   0.145   0.128
-LayerNorm fwd        64     1.513   0.794   1.013   0.528   0.750 / 0.188
-LayerNorm fwd        256    0.941   0.761   0.417   0.230
-LayerNorm fwd        1024   0.798   0.753   0.268   0.221
-LayerNorm bwd        64     1.092   0.545   0.778   0.384   0.500 / 0.125
-LayerNorm bwd        256    0.648   0.511   0.335   0.202
-LayerNorm bwd        1024   0.537   0.503   0.224   0.191
-GELU, add, MSE       64     0.294   0.294   0.106   0.106   0.250 / 0.063
-GELU, add, MSE       256    0.261   0.261   0.073   0.073
-GELU, add, MSE       1024   0.253   0.253   0.065   0.065
-===================  =====  ======  ======  ======  ======  =============
+===============  =====  =====  =====  =====  =====  =====  =====
+function         cols   small  chunk  ratio  large  chunk  ratio
+===============  =====  =====  =====  =====  =====  =====  =====
+softmax fwd      64     0.756  0.750  1.007  0.199  0.188  1.061
+softmax fwd      128    0.753         1.004  0.191         1.018
+softmax fwd      256    0.751         1.002  0.189         1.007
+softmax bwd      64     0.506  0.500  1.011  0.133  0.125  1.062
+softmax bwd      128    0.503         1.006  0.128         1.023
+softmax bwd      256    0.501         1.003  0.126         1.011
+LayerNorm fwd    64     0.756  0.750  1.008  0.199  0.188  1.062
+LayerNorm fwd    128    0.753         1.004  0.191         1.021
+LayerNorm fwd    256    0.751         1.002  0.190         1.013
+LayerNorm bwd    64     0.506  0.500  1.012  0.209  0.125  1.671
+LayerNorm bwd    128    0.503         1.006  0.198         1.585
+LayerNorm bwd    256    0.501         1.003  0.193         1.543
+===============  =====  =====  =====  =====  =====  =====  =====
 
-A causal softmax of 128 x 128 (the attention shape of the reference layer)
-went from 0.768 to 0.518 cycles per element forward and from 0.507 to 0.385
-backward in the small build, and in the large build from 0.425 to 0.192
-forward and from 0.241 to 0.114 backward.
+With the row passes of one group at a time, the large build gave 0.391,
+0.196, 0.528 and 0.384 cycles per element at 64 elements (16 rows, from
+the ``throughput`` test, which still runs).
 
-In the small build every multi-pass function now runs within 9% of one
-chunk a cycle on 64-element rows and within 3% on 256. What is left is the
-op checks and the pipeline drain at the end of the op, about 45 cycles,
-the same as for the single-pass functions. In the large build a 64-element
-row is four chunks per pass, so the group's other rows do not cover the
-scalar latency there, and the per-row math is busy for longer than the
-lanes on each row. Multi-pass functions on 64-element rows therefore stay
-at 1.6 to 3.1 times one chunk a cycle in the large build, and a pipelined
-per-row math or more row slots would be needed to close that gap. LayerNorm
-forward in the large build is also bound by the read port in its last pass,
-because three INT16 streams need 1.5 lines a cycle against one line a cycle.
+Every function is within 1.2% of one chunk a cycle in the small build and,
+except LayerNorm backward, within 6.2% in the large one. What is left at 64
+elements is the op checks, the first phases, whose rows wait for their
+scalars, and the drain. LayerNorm backward in the large build is bound by
+the read port, not by the lanes or the per-row math. Both its passes read
+``dy``, ``gamma`` and ``xhat``, 1.5 lines a cycle for INT16 rows, and the
+rstd line adds one line a row, so its floor is 1.625 times one chunk a
+cycle at 64 elements and 1.53 at 256. It would take a second read port or
+gamma held for a whole row to get nearer.
 
-The top-level test ``perf_vec`` (``make perf``) measures the vector unit's
-busy cycles per element of the same functions on rows of 64, 256 and 1,024
-elements and checks every result against the model. It was run only in the
-small build here (``--test perf_vec`` with rows of 4), where it gave the
-same figures as the unit testbench within the shorter ops' fixed cost
-(softmax forward 0.918, 0.792 and 0.760 cycles per element at 64, 256 and
-1,024 elements). The large build that ``make perf`` uses was not run.
+The ``short_rows`` test runs ops of 131 rows of 1 to 24 elements. Rows of
+one chunk wait for their scalars in every pass, since 12 row passes are
+shorter than the per-row math: softmax forward and LayerNorm forward take
+about 8.6 cycles a row in both builds, softmax backward 5.6 and LayerNorm
+backward 7.6, and the single-pass functions 2.4.
+
+The top-level test ``perf_vec`` (``make perf``) checks the same four
+functions on rows of 64, 128 and 256 elements, in ops of 128 rows in the
+large build and 32 in the small one, against 1.10 times one chunk a cycle
+of the unit's busy cycles, and measures the other functions. It was run
+only in the small build here (``--test perf_vec``), where it passes
+(softmax forward 0.772, 0.761 and 0.756 cycles per element). The large
+build that ``make perf`` uses was not run. By the unit figures above,
+LayerNorm backward should fail its bound there.
 
 Synthesis
 ---------
@@ -421,21 +500,39 @@ placement halo the 12 macros take 2,516 um2, which brings the read side
 back to about its old area. The queue therefore moved for the flow's
 memory limit rather than for area.
 
+None of these runs was repeated for the phase order, and nothing of this
+version was synthesized. It adds a 48 x 33 multiplier (in
+``snr_vec_look``), 16 scalar slots of 102 bits in place of four of 330, the
+flops of the 20-stage per-row pipeline, and ten more hold lines (5,120
+flops). The holds moved to ``snr_vec_hold`` and the lookup to
+``snr_vec_look``, each a run of its own in ``PNR_RUNS``, to keep
+``snr_vec_rd`` and ``snr_vec_norm`` from growing. The response queue grew
+from nine lines to 32 on the same 12 macros.
+
 Bound checker
 -------------
 
 ``rtl/check/snr_vec_chk.sv`` is bound to ``snr_vec`` and asserts:
 
 * the answer is a one-cycle pulse, given only when the unit is idle again,
-  with ``RSP_ERROR`` exactly when ``err`` is set and bit 7 of ``ctx`` set
-  with ``RSP_STOPPED``
+  with ``RSP_ERROR`` exactly when ``err`` is set, and ``RSP_STOPPED`` with
+  bit 7 of ``ctx`` set and ``next`` a whole number of groups past the start
 * both scratchpad requests hold line and data until granted, reads never
   write, writes are whole lines, and every line is inside the op's window
 * a read response always finds room, the read reservation never passes the
   queue depth, and a lane line is pushed only into a queue with room
-* a chunk is issued only with its lines held, a row result always finds room
-  in the queue of the per-row math, and a pass takes its row's scalars only
-  when they are ready
+* a chunk is issued only with its lines held, and a pass takes its row's
+  scalars only when they are ready
+* the lane walk never starts a group that the read walk has not started,
+  and stops where the read walk stopped, and no walk position has a pass
+  past the function's last
+* a slot gets new scalars only after its row took the last ones, so no
+  slot is reused while its row runs
+* an rstd of LayerNorm forward always finds room in its queue, the
+  reservations never pass the queue depth and always cover the entries
+  queued, and an rstd loaded at issue belongs to LayerNorm backward
+* the delay lines of the per-row math match the latency of its two
+  multipliers
 * no row accumulator add wraps (checked one bit wider), the MSE row sum is
   non-negative, the loss register never falls except at a training start and
   reads all ones while its flag is set, and a row's minimum is not above its
@@ -481,6 +578,13 @@ and random initial state. Tests:
   each place in a row group and after a start row
 * stops at random points of every multi-pass function, resumed with
   ``next`` and ``ctx``
+* ops of 128 rows of 64, 128 and 256 elements of the four multi-pass
+  functions (``row_rates``), with their cycles
+* ops of 131 rows of 1, ``VEC_LANES - 1``, ``VEC_LANES``, ``VEC_LANES + 1``,
+  ``2 * VEC_LANES + 1`` and 24 elements of softmax (plain and causal),
+  softmax backward, both LayerNorm functions, GELU, add and MSE, once with
+  no backpressure for the cycles and once with random grants
+  (``short_rows``)
 * reset at three points of an op, with every port checked idle in reset and
   an op offered in the first cycle after it
 

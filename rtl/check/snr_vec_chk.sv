@@ -31,6 +31,9 @@ module snr_vec_chk
   a_stop_ctx :
   assert property (snr_vec.vec_cp_rsp_valid && (snr_vec.vec_cp_rsp.status == RSP_STOPPED) |->
                    snr_vec.vec_cp_rsp.ctx[7]);
+  a_stop_group :
+  assert property (snr_vec.vec_cp_rsp_valid && (snr_vec.vec_cp_rsp.status == RSP_STOPPED) |->
+                   (((snr_vec.vec_cp_rsp.next - snr_vec.u_ctrl.op_q.start) % GROUP_ROWS) == 0));
   a_no_x :
   assert property (!$isunknown(
       {
