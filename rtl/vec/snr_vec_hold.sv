@@ -3,18 +3,18 @@ module snr_vec_hold
   import snr_pkg::*;
   import snr_vec_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 flush,       // drop every held line
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                flush,       // drop every held line
     // lines from the response queue, in request order
-    input  logic                                 line_valid,
-    input  logic [                          1:0] line_tag,
-    input  logic [                LINE_BITS-1:0] line_data,
-    output logic                                 line_taken,
+    input  logic                                line_valid,
+    input  logic [          1:0]                line_tag,
+    input  logic [LINE_BITS-1:0]                line_data,
+    output logic                                line_taken,
     // lane side
     output logic [NUM_HOLDS-1:0][LINE_BITS-1:0] hold_line,
-    output logic [NUM_HOLDS-1:0]                 hold_full,
-    input  logic [NUM_HOLDS-1:0]                 hold_free
+    output logic [NUM_HOLDS-1:0]                hold_full,
+    input  logic [NUM_HOLDS-1:0]                hold_free
 );
 
   // HOLD DEPTHS

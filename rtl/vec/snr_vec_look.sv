@@ -41,12 +41,12 @@ module snr_vec_look
   end
 
   // S1-S2 SEGMENT AND READ
-  logic        [24:0] frac_s2;
-  tbl_ovr_e           ovr_s2;
-  q_t                 x_s2;
-  logic        [ 1:0] lookup_q;
-  logic        [ 1:0][47:0] b_q;
-  logic        [ 1:0][ 4:0] h_q;
+  logic     [24:0]       frac_s2;
+  tbl_ovr_e              ovr_s2;
+  q_t                    x_s2;
+  logic     [ 1:0]       lookup_q;
+  logic     [ 1:0][47:0] b_q;
+  logic     [ 1:0][ 4:0] h_q;
 
   snr_vec_tidx u_tidx (
       .clk     (clk),
@@ -77,8 +77,8 @@ module snr_vec_look
   logic signed [        4:0] h_s3;
 
   always_ff @(posedge clk) begin
-    x_s3      <= x_s2;
-    h_s3      <= h_q[1];
+    x_s3 <= x_s2;
+    h_s3 <= h_q[1];
     if (lookup_q[1]) begin
       a_s3   <= MUL_A_W'(signed'(tbl_rdata[63:32]));
       b_s3   <= MUL_B_W'(frac_s2);

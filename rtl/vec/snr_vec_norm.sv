@@ -66,11 +66,11 @@ module snr_vec_norm
   } tag_t;
 
   // S1 ROW RESULT
-  kind_e       kind_in;
-  logic        sumb_over;
-  logic [47:0] sumb48;
-  logic [32:0] g_sat;
-  logic        v_over;
+  kind_e        kind_in;
+  logic         sumb_over;
+  logic  [47:0] sumb48;
+  logic  [32:0] g_sat;
+  logic         v_over;
 
   always_comb begin
     kind_in = K_MAX;
@@ -106,16 +106,16 @@ module snr_vec_norm
 
   always_ff @(posedge clk) begin
     if (result_valid) begin
-      tag_s1.slot  <= result_slot;
-      tag_s1.kind  <= kind_in;
+      tag_s1.slot <= result_slot;
+      tag_s1.kind <= kind_in;
       tag_s1.equal <= (result.min == result.max);
-      tag_s1.zero  <= (result.sum_a <= 0);
-      tag_s1.err   <= 1'b0;
+      tag_s1.zero <= (result.sum_a <= 0);
+      tag_s1.err <= 1'b0;
       tag_s1.sat   <= ((kind_in == K_G) && g_sat[32]) || ((kind_in == K_VAR) && v_over) ||
                       ((kind_in == K_BWD) && sumb_over);
-      mul_a_s1     <= ((kind_in == K_VAR) && v_over) ? V_LIMIT : result.sum_a[47:0];
-      b_s1         <= sumb48;
-      work_s1      <= result.sum_a[47:0];
+      mul_a_s1 <= ((kind_in == K_VAR) && v_over) ? V_LIMIT : result.sum_a[47:0];
+      b_s1 <= sumb48;
+      work_s1 <= result.sum_a[47:0];
       case (kind_in)
         K_MAX:   work_s1 <= 48'(signed'(result.max));
         K_G:     work_s1 <= 48'(signed'(g_sat[31:0]));
@@ -178,7 +178,7 @@ module snr_vec_norm
   logic [47:0] work_s6;
 
   assign mul_rounded = sat32(rnd80(80'(mul_p), 7'd31));
-  assign tag_m_out   = tag_m[MUL_LAT-1];
+  assign tag_m_out = tag_m[MUL_LAT-1];
   assign uses_mul    = ((tag_m_out.kind == K_MEAN) && !tag_m_out.equal) || (tag_m_out.kind == K_VAR) ||
                        (tag_m_out.kind == K_BWD);
 
@@ -216,8 +216,8 @@ module snr_vec_norm
 
   always_ff @(posedge clk) begin
     tag_s7  <= tag_s6;
-    b_s7                     <= b_s6;
-    work_s7                  <= work_s6;
+    b_s7    <= b_s6;
+    work_s7 <= work_s6;
     if (tag_s6.kind == K_VAR) begin
       tag_s7.sat <= tag_s6.sat || v_sum[32];
       tag_s7.err <= ($signed(v_sum[31:0]) <= 0);
@@ -261,13 +261,13 @@ module snr_vec_norm
   end
 
   // S9 NORMALIZE
-  logic [47:0] norm_shifted;
-  logic        v_s9;
-  tag_t        tag_s9;
-  logic [47:0] b_s9;
-  q_t          x_s9;
-  logic [ 5:0] p_s9;
-  logic signed [4:0] h_s9;
+  logic        [47:0] norm_shifted;
+  logic               v_s9;
+  tag_t               tag_s9;
+  logic        [47:0] b_s9;
+  q_t                 x_s9;
+  logic        [ 5:0] p_s9;
+  logic signed [ 4:0] h_s9;
 
   assign norm_shifted = (amount_s8 >= 0) ? (work_s8 >> amount_s8) : (work_s8 << (-amount_s8));
 
@@ -280,19 +280,19 @@ module snr_vec_norm
   end
 
   always_ff @(posedge clk) begin
-    tag_s9                   <= tag_s8;
-    b_s9                     <= b_s8;
-    x_s9                     <= q_t'(norm_shifted[31:0]);
-    p_s9                     <= p_s8;
-    h_s9                     <= h_s8;
+    tag_s9 <= tag_s8;
+    b_s9   <= b_s8;
+    x_s9   <= q_t'(norm_shifted[31:0]);
+    p_s9   <= p_s8;
+    h_s9   <= h_s8;
   end
 
   // S10-S19 LOOKUP OR SECOND PRODUCT
-  logic        look_lookup;
-  q_t          look_value;
-  logic        look_value_sat;
-  q_t          look_rstd;
-  logic        look_rstd_sat;
+  logic look_lookup;
+  q_t   look_value;
+  logic look_value_sat;
+  q_t   look_rstd;
+  logic look_rstd_sat;
 
   assign look_lookup = (tag_s9.kind == K_SUM) || (tag_s9.kind == K_VAR);
 
@@ -347,23 +347,22 @@ module snr_vec_norm
   end
 
   // S20 ROW SCALARS
-  late_t       late;
-  logic        last_valid;
-  logic        counts;
-  logic        looked;
-  logic        last_sat;
+  late_t late;
+  logic  last_valid;
+  logic  counts;
+  logic  looked;
+  logic  last_sat;
 
-  assign late       = late_q[LOOK_LAT-1];
+  assign late = late_q[LOOK_LAT-1];
   assign last_valid = v_late[LOOK_LAT-1];
-  assign counts     = last_valid && !error && !late.tag.err;
-  assign looked     = ((late.tag.kind == K_SUM) && !late.tag.zero) || (late.tag.kind == K_VAR) ||
-                      (late.tag.kind == K_BWD);
-  assign last_sat   = late.tag.sat || (looked && value_sat_q) || ((late.tag.kind == K_VAR) && look_rstd_sat);
+  assign counts = last_valid && !error && !late.tag.err;
+  assign looked = ((late.tag.kind == K_SUM) && !late.tag.zero) || (late.tag.kind == K_VAR) || (late.tag.kind == K_BWD);
+  assign last_sat = late.tag.sat || (looked && value_sat_q) || ((late.tag.kind == K_VAR) && look_rstd_sat);
 
   logic [ROW_SLOTS-1:0] ready_q;
   logic [ROW_SLOTS-1:0] zero_q;
   logic                 error_q;
-  logic [SLOT_W-1:0]    error_slot_q;
+  logic [   SLOT_W-1:0] error_slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -438,10 +437,9 @@ module snr_vec_norm
   assign error      = error_q;
   assign error_slot = error_slot_q;
 
-  assign idle = !result_valid && !v_s1 && (v_m == '0) && !v_s6 && !v_s7 && !v_s8 && !v_s9 && (v_late == '0);
+  assign idle       = !result_valid && !v_s1 && (v_m == '0) && !v_s6 && !v_s7 && !v_s8 && !v_s9 && (v_late == '0);
 
   logic unused;
-  assign unused = ^{rstd_ready, mul_p[MUL_A_W+MUL_B_W-1], norm_shifted[47:32],
-                    late.tag.equal};
+  assign unused = ^{rstd_ready, mul_p[MUL_A_W+MUL_B_W-1], norm_shifted[47:32], late.tag.equal};
 
 endmodule

@@ -42,22 +42,22 @@ module snr_vec_rd
   localparam int unsigned CPL_TOP = 6 - LANE_LOG2;  // log2 chunks per line for INT8
 
   // WALK
-  logic              walk_valid;
-  logic [      15:0] walk_row;
-  logic [       1:0] walk_pass;
-  logic [      15:0] walk_chunk;
-  logic              walk_next;
-  logic              walk_done;
-  logic [      15:0] walk_count;
-  logic [      15:0] walk_chunks;
-  logic [SLOT_W-1:0] walk_slot;
-  logic [3:0][15:0]  walk_line;
-  logic [      15:0] walk_stop_row;
-  logic              walk_pass_last;
-  logic              walk_row_last;
-  logic [       2:0] step_log2;
-  logic [       2:0] streams;
-  logic [       1:0] widest;
+  logic                    walk_valid;
+  logic [      15:0]       walk_row;
+  logic [       1:0]       walk_pass;
+  logic [      15:0]       walk_chunk;
+  logic                    walk_next;
+  logic                    walk_done;
+  logic [      15:0]       walk_count;
+  logic [      15:0]       walk_chunks;
+  logic [SLOT_W-1:0]       walk_slot;
+  logic [       3:0][15:0] walk_line;
+  logic [      15:0]       walk_stop_row;
+  logic                    walk_pass_last;
+  logic                    walk_row_last;
+  logic [       2:0]       step_log2;
+  logic [       2:0]       streams;
+  logic [       1:0]       widest;
 
   always_comb begin
     streams = fn_streams(fn, walk_pass);

@@ -61,22 +61,22 @@ module snr_vec_seq
   localparam int unsigned CPL_TOP = 6 - LANE_LOG2;
 
   // WALK
-  logic              walk_valid;
-  logic [      15:0] walk_row;
-  logic [SLOT_W-1:0] walk_slot;
-  logic [       1:0] walk_pass;
-  logic [      15:0] walk_chunk;
-  logic [      15:0] walk_count;
-  logic [      15:0] walk_chunks;
-  logic [3:0][15:0]  walk_line;
-  logic              walk_pass_last;
-  logic              walk_row_last;
-  logic              walk_done;
-  logic [      15:0] walk_started;
-  logic              walk_stopped;
-  logic [      15:0] walk_stop_row;
-  logic              issue;
-  logic              halt;
+  logic                    walk_valid;
+  logic [      15:0]       walk_row;
+  logic [SLOT_W-1:0]       walk_slot;
+  logic [       1:0]       walk_pass;
+  logic [      15:0]       walk_chunk;
+  logic [      15:0]       walk_count;
+  logic [      15:0]       walk_chunks;
+  logic [       3:0][15:0] walk_line;
+  logic                    walk_pass_last;
+  logic                    walk_row_last;
+  logic                    walk_done;
+  logic [      15:0]       walk_started;
+  logic                    walk_stopped;
+  logic [      15:0]       walk_stop_row;
+  logic                    issue;
+  logic                    halt;
 
   snr_vec_walk #(
       .LANE_LOG2(LANE_LOG2)
@@ -125,23 +125,23 @@ module snr_vec_seq
     logic [15:0]       chunk;
   } track_t;
 
-  track_t track_q[LANE_LAT+1];
+  track_t                            track_q      [LANE_LAT+1];
 
   // ISSUE CONDITIONS
   // A pass after the first waits for the scalars of its row. After a
   // LayerNorm error no more scalars come, so nothing waits for them, and the
   // walk halts at the failing row's last pass, which comes after the last
   // pass of every earlier row.
-  logic [2:0] streams;
-  logic       reads;
-  logic       lines_ok;
-  logic       needs_scalar;
-  logic       rstd_line;
-  logic       rstd_claim;
-  logic       rstd_ok;
-  logic       error_here;
-  logic [2:0] line_end;
-  logic [$clog2(RSTD_DEPTH+1)-1:0] rstd_used_q;
+  logic   [                     2:0] streams;
+  logic                              reads;
+  logic                              lines_ok;
+  logic                              needs_scalar;
+  logic                              rstd_line;
+  logic                              rstd_claim;
+  logic                              rstd_ok;
+  logic                              error_here;
+  logic   [                     2:0] line_end;
+  logic   [$clog2(RSTD_DEPTH+1)-1:0] rstd_used_q;
 
   always_comb begin
     streams      = fn_streams(fn, walk_pass);
@@ -160,12 +160,12 @@ module snr_vec_seq
     end
   end
 
-  assign halt           = error_here;
+  assign halt = error_here;
   assign issue          = walk_valid && !halt && adv && lines_ok && rstd_ok &&
                           (!needs_scalar || norm_error || norm_ready[walk_slot]);
-  assign norm_take      = issue && needs_scalar && !norm_error;
+  assign norm_take = issue && needs_scalar && !norm_error;
   assign norm_take_slot = walk_slot;
-  assign hold_free      = {issue && rstd_line, (issue && reads) ? (streams & line_end) : 3'b000};
+  assign hold_free = {issue && rstd_line, (issue && reads) ? (streams & line_end) : 3'b000};
 
   // RSTD CREDITS
   // LayerNorm forward reserves its rstd queue entry when its variance pass

@@ -4,40 +4,40 @@ module snr_vec_walk
 #(
     parameter int unsigned LANE_LOG2 = 2
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   start,
-    input  logic                   read_walk,     // only chunks holding a valid element
-    input  logic [           15:0] rows,
-    input  logic [           31:0] first_row,
-    input  logic [           15:0] cols,
-    input  logic [            1:0] last_pass,
-    input  logic                   causal,
-    input  logic [           31:0] c1,
-    input  logic [3:0][      15:0] base,          // line of the first row, per ref
-    input  logic [3:0][      15:0] pitch,
-    input  logic [            2:0] step_log2,     // chunk step in the current pass
-    input  logic                   next,          // the current position is taken
-    input  logic                   halt,
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    start,
+    input  logic                    read_walk,     // only chunks holding a valid element
+    input  logic [      15:0]       rows,
+    input  logic [      31:0]       first_row,
+    input  logic [      15:0]       cols,
+    input  logic [       1:0]       last_pass,
+    input  logic                    causal,
+    input  logic [      31:0]       c1,
+    input  logic [       3:0][15:0] base,          // line of the first row, per ref
+    input  logic [       3:0][15:0] pitch,
+    input  logic [       2:0]       step_log2,     // chunk step in the current pass
+    input  logic                    next,          // the current position is taken
+    input  logic                    halt,
     // group starts
-    input  logic                   stop,          // read walk: no new group starts
-    input  logic [           15:0] lead_started,  // issue walk: groups the read walk started
-    input  logic                   lead_stopped,
-    output logic [           15:0] started,
-    output logic                   stopped,
-    output logic [           15:0] stop_row,      // first row not started
+    input  logic                    stop,          // read walk: no new group starts
+    input  logic [      15:0]       lead_started,  // issue walk: groups the read walk started
+    input  logic                    lead_stopped,
+    output logic [      15:0]       started,
+    output logic                    stopped,
+    output logic [      15:0]       stop_row,      // first row not started
     // position
-    output logic                   valid,
-    output logic [           15:0] row,
-    output logic [     SLOT_W-1:0] slot,
-    output logic [            1:0] pass,
-    output logic [            15:0] chunk,
-    output logic [           15:0] valid_count,   // valid elements of the row
-    output logic [           15:0] valid_chunks,  // chunks holding a valid element
-    output logic [3:0][      15:0] line,          // first line of the row, per ref
-    output logic                   pass_last,
-    output logic                   row_last,
-    output logic                   done
+    output logic                    valid,
+    output logic [      15:0]       row,
+    output logic [SLOT_W-1:0]       slot,
+    output logic [       1:0]       pass,
+    output logic [      15:0]       chunk,
+    output logic [      15:0]       valid_count,   // valid elements of the row
+    output logic [      15:0]       valid_chunks,  // chunks holding a valid element
+    output logic [       3:0][15:0] line,          // first line of the row, per ref
+    output logic                    pass_last,
+    output logic                    row_last,
+    output logic                    done
 );
 
   localparam int unsigned LANES = 1 << LANE_LOG2;
@@ -64,21 +64,21 @@ module snr_vec_walk
   endfunction
 
   typedef struct packed {
-    logic [15:0]       row;
-    logic [1:0]        pass;
-    logic [3:0][15:0]  line;
+    logic [15:0]      row;
+    logic [1:0]       pass;
+    logic [3:0][15:0] line;
   } block_t;
 
-  logic               b1_valid_q;
-  block_t             b1_q;
-  logic signed [33:0] b1_limit_q;
-  logic               b2_valid_q;
-  block_t             b2_q;
-  logic        [15:0] b2_count_q;
-  logic        [15:0] b2_chunks_q;
-  logic               b1_move;
-  logic               b2_move;
-  logic               w_load;
+  logic                     b1_valid_q;
+  block_t                   b1_q;
+  logic signed [33:0]       b1_limit_q;
+  logic                     b2_valid_q;
+  block_t                   b2_q;
+  logic        [15:0]       b2_count_q;
+  logic        [15:0]       b2_chunks_q;
+  logic                     b1_move;
+  logic                     b2_move;
+  logic                     w_load;
 
   // BLOCK GENERATOR
   // Phase k holds pass 0 of group k, pass 1 of group k - 1 and pass 2 of
@@ -89,21 +89,21 @@ module snr_vec_walk
   // member) step a cycle and sends the valid ones on. A group starts only
   // at its pass 0, where a stop is taken.
   gen_state_e               gen_q;
-  logic       [       15:0] phase_q;
-  logic       [       15:0] groups_q;
-  logic       [       15:0] last_group_q;
-  logic       [        2:0] last_size_q;  // rows of the op's last group
-  logic       [        1:0] gen_pass_q;
-  logic       [        1:0] member_q;  // row within the group
-  logic       [       15:0] phase_row_q;  // first row of group phase_q
-  logic [3:0] [       15:0] phase_line_q;
-  logic [3:0] [       15:0] member_line_q;  // member_q * pitch
-  logic       [       15:0] started_q;
+  logic        [15:0]       phase_q;
+  logic        [15:0]       groups_q;
+  logic        [15:0]       last_group_q;
+  logic        [ 2:0]       last_size_q;  // rows of the op's last group
+  logic        [ 1:0]       gen_pass_q;
+  logic        [ 1:0]       member_q;  // row within the group
+  logic        [15:0]       phase_row_q;  // first row of group phase_q
+  logic        [ 3:0][15:0] phase_line_q;
+  logic        [ 3:0][15:0] member_line_q;  // member_q * pitch
+  logic        [15:0]       started_q;
   logic                     stopped_q;
-  logic       [       15:0] stop_row_q;
+  logic        [15:0]       stop_row_q;
 
   logic                     by_row;
-  logic       [       15:0] group;
+  logic        [15:0]       group;
   logic                     group_ok;
   logic                     step_ok;
   logic                     entering;
@@ -114,8 +114,8 @@ module snr_vec_walk
   logic                     step;
   logic                     step_pass;
   logic                     step_member;
-  logic       [       15:0] gen_row;
-  logic [3:0] [       15:0] gen_line;
+  logic        [15:0]       gen_row;
+  logic        [ 3:0][15:0] gen_line;
 
   always_comb begin
     by_row     = (last_pass == 2'd2);
@@ -141,8 +141,7 @@ module snr_vec_walk
   // A step moves on when it is sent, or at once when it holds no row.
   assign gen_take = (gen_q == G_RUN) && step_ok && !(entering && (enter_stop || !enter_ok)) && !finished &&
                     (!b1_valid_q || b1_move);
-  assign step     = (gen_q == G_RUN) && !finished && !(entering && (enter_stop || !enter_ok)) &&
-                    (gen_take || !step_ok);
+  assign step = (gen_q == G_RUN) && !finished && !(entering && (enter_stop || !enter_ok)) && (gen_take || !step_ok);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,12 +217,12 @@ module snr_vec_walk
   // Stage 1 holds the causal limit of the row, stage 2 its valid count and
   // chunks. Blocks with no chunk to walk leave at stage 2.
 
-  logic        [15:0] b1_count;
-  logic        [15:0] b1_chunks;
-  logic               b1_keep;
+  logic [15:0] b1_count;
+  logic [15:0] b1_chunks;
+  logic        b1_keep;
 
-  assign b2_move  = b2_valid_q && w_load;
-  assign b1_move  = b1_valid_q && (!b2_valid_q || b2_move);
+  assign b2_move = b2_valid_q && w_load;
+  assign b1_move = b1_valid_q && (!b2_valid_q || b2_move);
 
   always_comb begin
     b1_count  = count_of(b1_limit_q);

@@ -144,14 +144,14 @@ module snr_vec_wasm
 
   // WRITE QUEUES
   // Queue 0 and 1 take lines from the lanes, queue 2 the rstd lines.
-  logic        [2:0]              q_in_valid;
-  logic        [2:0]              q_in_ready;
-  logic        [2:0]              q_out_valid;
-  logic        [2:0]              q_pop;
-  wline_t                         q_out       [3];
-  rstd_entry_t                    rstd_out;
-  logic        [1:0][COUNT_W-1:0] q_count;
-  logic        [$clog2(RSTD_DEPTH+1)-1:0] rstd_count;
+  logic        [                     2:0]              q_in_valid;
+  logic        [                     2:0]              q_in_ready;
+  logic        [                     2:0]              q_out_valid;
+  logic        [                     2:0]              q_pop;
+  wline_t                                              q_out       [3];
+  rstd_entry_t                                         rstd_out;
+  logic        [                     1:0][COUNT_W-1:0] q_count;
+  logic        [$clog2(RSTD_DEPTH+1)-1:0]              rstd_count;
 
   assign q_in_valid = {rstd_valid, push};
   assign rstd_ready = q_in_ready[2];
