@@ -25,12 +25,14 @@ rows to replace them. Row 5 later lost its line when the command processor
 was reformatted, so it left the table too and seed 2028 drew row 34. Rows
 20 (vector unit) and 24 (optimizer) lost their lines when those units were
 reworked for throughput, and seed 2029 drew rows 35 and 36 in their place.
-Their ids and lines are never drawn again.
+Rows 1 and 13 lost their lines when the vector unit's per-row math became a
+pipeline, and seed 2030 drew rows 37 and 38 from the vector unit in their
+place. Their ids and lines are never drawn again.
 
 A row whose old text moved to another line of its file, with nothing else
 changed, follows it: ``scripts/mutants.py renumber`` sets the row's line to
-the one line that now holds the text. Rows 1, 6, 10, 13, 15 and 25 moved
-this way and were run again at their new lines.
+the one line that now holds the text. Rows 1, 6, 10, 13, 15, 25 and 35
+moved this way and were run again at their new lines.
 
 The operators, in the order they are tried:
 
@@ -90,9 +92,9 @@ two:
 =========  =========  ===============================================
 ``A_W``    ``B_W``    instances
 =========  =========  ===============================================
-32         32         ``snr_vec_lane`` multipliers A, B and C,
-                      ``snr_vec_norm`` table lookup
-48         33         ``snr_vec_norm`` wide product
+32         32         ``snr_vec_lane`` multipliers A, B and C
+48         33         ``snr_vec_norm`` product with ``c1``,
+                      ``snr_vec_look`` table lookup and ``m2``
 =========  =========  ===============================================
 
 - Row 7 also adds the entry ``k = WIDTH >> l`` at each level of the adder
@@ -155,6 +157,10 @@ throughput and area, rows 1, 6, 10, 13, 15, 25, 35 and 36 ran again with
 argument, was proved equivalent later with ``MUTANT_IDS=32``. Of the 30
 rows, 27 are killed, 3 are proved equivalent and none is waived. The vector
 unit rows take longest, because its testbench builds and runs both builds.
+After the vector unit moved to its phase order, its eight rows (12, 25,
+33, 35, 37 and 38 killed, 7 and 27 proved equivalent) ran in
+``make mutants MUTANT_UNITS=vec MUTANT_JOBS=2``, which took 12 minutes on
+the shared machine.
 
 
 .. list-table::
@@ -168,13 +174,6 @@ unit rows take longest, because its testbench builds and runs both builds.
      - old
      - new
      - verdict
-   * - 1
-     - vec
-     - control
-     - ``rtl/vec/snr_vec_norm.sv:290``
-     - ``if (res_q.pass == 2'd1) begin``
-     - ``if (res_q.pass != 2'd1) begin``
-     - killed
    * - 2
      - dma
      - control
@@ -245,13 +244,6 @@ unit rows take longest, because its testbench builds and runs both builds.
      - ``assign lines_needed = gelu ? 5'((count_field + 8'd3) >> 2) : 5'((count_field + 8'd7) >> 3);``
      - ``assign lines_needed = gelu ? 5'((count_field - 8'd3) >> 2) : 5'((count_field + 8'd7) >> 3);``
      - killed
-   * - 13
-     - vec
-     - control
-     - ``rtl/vec/snr_vec_norm.sv:362``
-     - ``if (line_full) begin``
-     - ``if (!(line_full)) begin``
-     - killed
    * - 14
      - tvt
      - control
@@ -311,7 +303,7 @@ unit rows take longest, because its testbench builds and runs both builds.
    * - 25
      - vec
      - data
-     - ``rtl/vec/snr_vec_lane.sv:359``
+     - ``rtl/vec/snr_vec_lane.sv:368``
      - ``side_q[n] <= side_q[n-1];``
      - ``side_q[n] <= side_q[n-2];``
      - killed
@@ -367,7 +359,7 @@ unit rows take longest, because its testbench builds and runs both builds.
    * - 35
      - vec
      - data
-     - ``rtl/vec/snr_vec_lane.sv:365``
+     - ``rtl/vec/snr_vec_lane.sv:374``
      - ``assign sat_raw[6] = 1'b0;``
      - ``assign sat_raw[6] = 1'b1;``
      - killed
@@ -377,6 +369,20 @@ unit rows take longest, because its testbench builds and runs both builds.
      - ``rtl/gemm/snr_corner_turn.sv:48``
      - ``flushing_q <= 1'b0;``
      - ``flushing_q <= 1'b1;``
+     - killed
+   * - 37
+     - vec
+     - control
+     - ``rtl/vec/snr_vec_walk.sv:296``
+     - ``if (b2_move) begin``
+     - ``if (!(b2_move)) begin``
+     - killed
+   * - 38
+     - vec
+     - control
+     - ``rtl/vec/snr_vec_norm.sv:357``
+     - ``assign last_valid = v_late[LOOK_LAT-1];``
+     - ``assign last_valid = v_late[LOOK_LAT-2];``
      - killed
 
 Every row names its test in the table: the unit testbench folder, or the
@@ -432,4 +438,16 @@ Rows that left the table
      - ``rtl/opt/snr_opt_lane.sv:119``
      - ``assign muv_round = 49'((muv_s2 + 64'sd32768) >>> 16);``
      - ``assign muv_round = 49'((muv_s2 - 64'sd32768) >>> 16);``
+     - line gone
+   * - 1
+     - vec
+     - ``rtl/vec/snr_vec_norm.sv:297``
+     - ``if (res_q.pass == 2'd1) begin``
+     - ``if (res_q.pass != 2'd1) begin``
+     - line gone
+   * - 13
+     - vec
+     - ``rtl/vec/snr_vec_norm.sv:369``
+     - ``if (line_full) begin``
+     - ``if (!(line_full)) begin``
      - line gone

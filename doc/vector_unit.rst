@@ -593,19 +593,14 @@ four by default and set with ``+rdlat=N``. The unit depends on that latency
 only through the depth of its read queue, so any latency gives the same
 results.
 
-Results: all 13 tests pass in the small build with seed 1, and with seed 3
-at a read latency of seven. In the large build ``make test`` gave 12 of 13
-with seed 1. ``reload_in_flight`` failed because its 24-row softmax now
-ended before the later stops arrived. It was changed to 64 rows, and all
-13 tests then pass in the large build with seed 1. A fault that halts the walk at a
-LayerNorm error before the earlier rows of the group have finished is
-caught by ``op_errors``. The four planted faults of the mutant table that sit
-in lines this version moved (in ``snr_vec_norm`` and ``snr_vec_lane``) were
-applied by hand at their new lines and each was caught by the small-build
-testbench.
+Results of the phase order, all with seed 1: the 15 tests pass in both
+builds (``make -C dv/unit/vec run``) and in both builds with ``MACROS=1``.
+The read latency of the scratchpad model was left at four. In the small
+top-level testbench ``vec_softmax``, ``vec_layernorm``, ``vec_gelu_mse``,
+``vec_elementwise``, ``vec_loss_saturates``, ``vec_table_reload``,
+``vec_table_reload_preempt``, ``step_mini``, ``e2e_train_infer``,
+``rand_programs`` (seeds 1 to 3), ``rand_scenario`` and ``perf_vec`` pass.
+The large top-level testbench was not built.
 
-With the response queue on ``snr_fifo_ram``, all 13 tests pass in both
-builds with seed 1, with the same op cycles and throughput figures as
-before. ``MACROS=1`` builds the testbench with ``SNR_ASAP7`` over the macro
-models of ``dv/gate``, so the queue runs on the register-file model. Both
-builds passed that way with seed 1, with the same cycles again.
+``MACROS=1`` builds the testbench with ``SNR_ASAP7`` over the macro models
+of ``dv/gate``, so the response queue runs on the register-file model.
