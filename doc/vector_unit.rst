@@ -19,7 +19,8 @@ module              job
 ``snr_vec_walk``    phase, row, pass and chunk walk, used twice
 ``snr_vec_rd``      read requests and the response queue
 ``snr_vec_hold``    per-stream line holds
-``snr_vec_seq``     row sequencer: issues chunks into the lanes, handles stop
+``snr_vec_seq``     row sequencer: issues chunks into the lanes, follows the
+                    read walk's stop, loads LayerNorm backward's rstd
 ``snr_vec_lane``    one lane: load, pre-add, table lookup, three multipliers,
                     store
 ``snr_vec_tidx``    table index, interpolation fraction and range policy
