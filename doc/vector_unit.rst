@@ -594,9 +594,10 @@ four by default and set with ``+rdlat=N``. The unit depends on that latency
 only through the depth of its read queue, so any latency gives the same
 results.
 
-Results of the phase order, all with seed 1: the 15 tests pass in both
-builds (``make -C dv/unit/vec run``) and in both builds with ``MACROS=1``.
-The read latency of the scratchpad model was left at four. In the small
+Results of the phase order: the 15 tests pass in both builds with seeds 1,
+2 and 3 (``make -C dv/unit/vec run``), with seed 3 at a read latency of
+seven, with seed 4 at ``+scale=3``, and with seed 1 in both builds with
+``MACROS=1``. In the small
 top-level testbench ``vec_softmax``, ``vec_layernorm``, ``vec_gelu_mse``,
 ``vec_elementwise``, ``vec_loss_saturates``, ``vec_table_reload``,
 ``vec_table_reload_preempt``, ``step_mini``, ``e2e_train_infer``,
