@@ -5,12 +5,11 @@ module snr_vec_hold
 (
     input  logic                                clk,
     input  logic                                rst_n,
-    input  logic                                flush,       // drop every held line
+    input  logic                                flush,      // drop every held line
     // lines from the response queue, in request order
-    input  logic                                line_valid,
-    input  logic [          1:0]                line_tag,
+    input  logic [NUM_HOLDS-1:0]                line_push,
     input  logic [LINE_BITS-1:0]                line_data,
-    output logic                                line_taken,
+    output logic [NUM_HOLDS-1:0]                line_room,
     // lane side
     output logic [NUM_HOLDS-1:0][LINE_BITS-1:0] hold_line,
     output logic [NUM_HOLDS-1:0]                hold_full,
@@ -21,18 +20,13 @@ module snr_vec_hold
   // Stream 0 holds eight lines and streams 1 and 2 four, so in LayerNorm
   // forward the loader gets past the one-stream passes and takes the
   // three-stream pass's lines ahead of it. The single-line stream needs two.
-  logic [NUM_HOLDS-1:0]      in_ready;
-  logic [NUM_HOLDS-1:0]      push;
   logic [NUM_HOLDS-1:0]      pop;
   logic [NUM_HOLDS-1:0][3:0] count;
-
-  assign line_taken = line_valid && !flush && in_ready[line_tag];
 
   for (genvar h = 0; h < NUM_HOLDS; h++) begin : g_hold
     localparam int unsigned DEPTH = (h == 0) ? 8 : ((h == 1) || (h == 2)) ? 4 : 2;
 
-    assign push[h] = line_taken && (line_tag == 2'(h));
-    assign pop[h]  = hold_full[h] && (flush || hold_free[h]);
+    assign pop[h] = hold_full[h] && (flush || hold_free[h]);
 
     snr_fifo #(
         .DEPTH(DEPTH),
@@ -40,8 +34,8 @@ module snr_vec_hold
     ) u_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (push[h]),
-        .in_ready (in_ready[h]),
+        .in_valid (line_push[h]),
+        .in_ready (line_room[h]),
         .in_data  (line_data),
         .out_valid(hold_full[h]),
         .out_ready(pop[h]),

@@ -437,7 +437,7 @@ module snr_vec_norm
   assign error      = error_q;
   assign error_slot = error_slot_q;
 
-  assign idle       = !result_valid && !v_s1 && (v_m == '0) && !v_s6 && !v_s7 && !v_s8 && !v_s9 && (v_late == '0);
+  assign idle       = !v_s1 && (v_m == '0) && !v_s6 && !v_s7 && !v_s8 && !v_s9 && (v_late == '0);
 
   logic unused;
   assign unused = ^{rstd_ready, mul_p[MUL_A_W+MUL_B_W-1], norm_shifted[47:32], late.tag.equal};

@@ -248,21 +248,24 @@ module snr_vec_rd
   );
 
   // LINE HOLDS
-  logic place;
+  logic                 place;
+  logic [NUM_HOLDS-1:0] hold_room;
+  logic [NUM_HOLDS-1:0] hold_push;
 
-  assign pop = data_valid && (flush || place);
+  assign place     = data_valid && !flush && hold_room[tag];
+  assign pop       = data_valid && (flush || place);
+  assign hold_push = place ? (NUM_HOLDS'(1) << tag) : '0;
 
   snr_vec_hold u_hold (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (flush),
-      .line_valid(data_valid),
-      .line_tag  (tag),
-      .line_data (data_line),
-      .line_taken(place),
-      .hold_line (hold_line),
-      .hold_full (hold_full),
-      .hold_free (hold_free)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .line_push(hold_push),
+      .line_data(data_line),
+      .line_room(hold_room),
+      .hold_line(hold_line),
+      .hold_full(hold_full),
+      .hold_free(hold_free)
   );
 
   assign idle = !rd_req_valid && (used_q == '0) && (hold_full == '0);

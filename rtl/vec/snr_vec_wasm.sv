@@ -247,15 +247,18 @@ module snr_vec_wasm
   assign wr_req_valid = (sel != '0);
   assign wr_req       = '{line: head.line, write: 1'b1, mask: '1, data: head.data};
   assign q_pop        = (wr_req_valid && wr_req_ready) ? sel : 3'b000;
-  assign rstd_pop     = q_pop[2];
 
+  // The rstd pop is reported a cycle late, which holds its credit one cycle
+  // longer and keeps the port's ready off the sequencer.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       locked_q <= 1'b0;
       sel_q    <= '0;
+      rstd_pop <= 1'b0;
     end else begin
       locked_q <= wr_req_valid && !wr_req_ready;
       sel_q    <= sel;
+      rstd_pop <= q_pop[2];
     end
   end
 
