@@ -503,7 +503,7 @@ memory limit rather than for area.
 
 None of these runs was repeated for the phase order, and nothing of this
 version was synthesized. It adds a 48 x 33 multiplier (in
-``snr_vec_look``), 16 scalar slots of 102 bits in place of four of 330, the
+``snr_vec_look``), 16 scalar slots of 102 bits in place of four of 331, the
 flops of the 20-stage per-row pipeline, and ten more hold lines (5,120
 flops). The holds moved to ``snr_vec_hold`` and the lookup to
 ``snr_vec_look``, each a run of its own in ``PNR_RUNS``, to keep
@@ -597,12 +597,9 @@ results.
 Results of the phase order: the 15 tests pass in both builds with seeds 1,
 2 and 3 (``make -C dv/unit/vec run``), with seed 3 at a read latency of
 seven, with seed 4 at ``+scale=3``, and with seed 1 in both builds with
-``MACROS=1``. In the small
-top-level testbench ``vec_softmax``, ``vec_layernorm``, ``vec_gelu_mse``,
-``vec_elementwise``, ``vec_loss_saturates``, ``vec_table_reload``,
-``vec_table_reload_preempt``, ``step_mini``, ``e2e_train_infer``,
-``rand_programs`` (seeds 1 to 3), ``rand_scenario`` and ``perf_vec`` pass.
-The large top-level testbench was not built.
+``MACROS=1``. The small top-level group (``make -C dv/tb run``, 58 tests
+at seed 1 and the testbench self-test) passes, as do ``rand_programs`` at
+seeds 2 and 3 and ``perf_vec``. The large top-level testbench was not built.
 
 ``MACROS=1`` builds the testbench with ``SNR_ASAP7`` over the macro models
 of ``dv/gate``, so the response queue runs on the register-file model.
