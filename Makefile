@@ -250,10 +250,12 @@ PNR_RUNS ?= \
   small.snr_vec_walk \
   small.snr_vec_red \
   small.snr_vec_rd \
+  small.snr_vec_hold \
   small.snr_vec_wasm \
   small.snr_vec_seq \
   small.snr_vec_tables \
   small.snr_vec_norm \
+  small.snr_vec_look \
   small.snr_vec_ctrl \
   small.snr_opt_sq \
   small.snr_gemm_skid \

@@ -1,4 +1,4 @@
-// Scratchpad reads of a vector op: line requests, response queue and per-stream line holds.
+// Scratchpad reads of a vector op: line requests and the response queue in front of the line holds.
 module snr_vec_rd
   import snr_pkg::*;
   import snr_vec_pkg::*;
@@ -21,6 +21,10 @@ module snr_vec_rd
     input logic [3:0][15:0] base,  // streams 0..2 and the rstd line, first row
     input logic [3:0][15:0] pitch,  // zero for a broadcast row
     input logic [6:0] tload_lines,  // lines of the table image granted so far
+    input logic stop,
+    // group starts, for the lane walk
+    output logic [15:0] lead_started,
+    output logic lead_stopped,
     // scratchpad read port
     output logic rd_req_valid,
     input logic rd_req_ready,
@@ -38,24 +42,22 @@ module snr_vec_rd
   localparam int unsigned CPL_TOP = 6 - LANE_LOG2;  // log2 chunks per line for INT8
 
   // WALK
-  logic              walk_valid;
-  logic [      15:0] walk_row;
-  logic [       1:0] walk_pass;
-  logic [      15:0] walk_chunk;
-  logic              walk_next;
-  logic              walk_row_inc;
-  logic              walk_row_wrap;
-  logic              walk_group_inc;
-  logic              walk_done;
-  logic [      15:0] walk_count;
-  logic [      15:0] walk_chunks;
-  logic              walk_group_first;
-  logic [SLOT_W-1:0] walk_slot;
-  logic              walk_pass_last;
-  logic              walk_row_last;
-  logic [       2:0] step_log2;
-  logic [       2:0] streams;
-  logic [       1:0] widest;
+  logic                    walk_valid;
+  logic [      15:0]       walk_row;
+  logic [       1:0]       walk_pass;
+  logic [      15:0]       walk_chunk;
+  logic                    walk_next;
+  logic                    walk_done;
+  logic [      15:0]       walk_count;
+  logic [      15:0]       walk_chunks;
+  logic [SLOT_W-1:0]       walk_slot;
+  logic [       3:0][15:0] walk_line;
+  logic [      15:0]       walk_stop_row;
+  logic                    walk_pass_last;
+  logic                    walk_row_last;
+  logic [       2:0]       step_log2;
+  logic [       2:0]       streams;
+  logic [       1:0]       widest;
 
   always_comb begin
     streams = fn_streams(fn, walk_pass);
@@ -68,6 +70,8 @@ module snr_vec_rd
     step_log2 = 3'(CPL_TOP) - 3'(widest);
   end
 
+  // The read walk runs ahead of the lanes, so it decides where a stop is
+  // taken and the lane walk follows it.
   snr_vec_walk #(
       .LANE_LOG2(LANE_LOG2)
   ) u_walk (
@@ -81,9 +85,17 @@ module snr_vec_rd
       .last_pass   (fn_last_pass(fn)),
       .causal      (causal),
       .c1          (c1),
+      .base        (base),
+      .pitch       (pitch),
       .step_log2   (step_log2),
       .next        (walk_next),
       .halt        (flush),
+      .stop        (stop),
+      .lead_started('0),
+      .lead_stopped(1'b0),
+      .started     (lead_started),
+      .stopped     (lead_stopped),
+      .stop_row    (walk_stop_row),
       .valid       (walk_valid),
       .row         (walk_row),
       .slot        (walk_slot),
@@ -91,38 +103,17 @@ module snr_vec_rd
       .chunk       (walk_chunk),
       .valid_count (walk_count),
       .valid_chunks(walk_chunks),
-      .group_first (walk_group_first),
+      .line        (walk_line),
       .pass_last   (walk_pass_last),
       .row_last    (walk_row_last),
-      .row_inc     (walk_row_inc),
-      .row_wrap    (walk_row_wrap),
-      .group_inc   (walk_group_inc),
       .done        (walk_done)
   );
 
-  // ROW BASES
-  // The first row of the group is kept for the walk's return to it.
-  logic [3:0][15:0] row_base_q;
-  logic [3:0][15:0] group_base_q;
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      row_base_q   <= base;
-      group_base_q <= base;
-    end else if (walk_row_wrap) begin
-      row_base_q <= group_base_q;
-    end else if (walk_row_inc) begin
-      for (int s = 0; s < 4; s++) begin
-        row_base_q[s] <= row_base_q[s] + pitch[s];
-        if (walk_group_inc) begin
-          group_base_q[s] <= row_base_q[s] + pitch[s];
-        end
-      end
-    end
-  end
-
   // REQUEST CHOICE
-  // At one position the rstd line goes first, then streams 0, 1 and 2.
+  // At one position the rstd line goes first, then streams 2, 1 and 0. The
+  // broadcast rows of LayerNorm thus queue ahead of the row's own line, and
+  // their deeper holds take them while stream 0 still drains a one-stream
+  // pass.
   logic [ 3:0] needs;
   logic [ 3:0] done_q;
   logic [ 3:0] pending;
@@ -141,12 +132,19 @@ module snr_vec_rd
       needs[s+1] = streams[s] && ((walk_chunk & ((16'd1 << cpl_log2) - 16'd1)) == '0);
     end
     pending = needs & ~done_q;
-    pick    = pending & (~pending + 4'd1);
-    pick_line = row_base_q[HOLD_LINE];
+    pick    = '0;
+    for (int k = 0; k < 4; k++) begin
+      logic [1:0] bit_index;
+      bit_index = (k == 0) ? 2'd0 : 2'(4 - k);
+      if ((pick == '0) && pending[bit_index]) begin
+        pick[bit_index] = 1'b1;
+      end
+    end
+    pick_line = walk_line[HOLD_LINE];
     pick_tag  = 2'(HOLD_LINE);
     for (int s = 0; s < 3; s++) begin
       if (pick[s+1]) begin
-        pick_line = row_base_q[s] + (walk_chunk >> (CPL_TOP - 32'(in_fmt[s])));
+        pick_line = walk_line[s] + (walk_chunk >> (CPL_TOP - 32'(in_fmt[s])));
         pick_tag  = 2'(s);
       end
     end
@@ -250,43 +248,32 @@ module snr_vec_rd
   );
 
   // LINE HOLDS
-  // Two lines per stream: the one the lanes read and the next, so a stream
-  // moves to its next line without a gap.
-  logic [NUM_HOLDS-1:0]      hold_in_ready;
-  logic [NUM_HOLDS-1:0]      hold_push;
-  logic [NUM_HOLDS-1:0]      hold_pop;
-  logic [NUM_HOLDS-1:0][1:0] hold_count;
-  logic                      place;
+  logic                 place;
+  logic [NUM_HOLDS-1:0] hold_room;
+  logic [NUM_HOLDS-1:0] hold_push;
 
-  assign place = data_valid && !flush && hold_in_ready[tag];
-  assign pop   = data_valid && (flush || place);
+  assign place     = data_valid && !flush && hold_room[tag];
+  assign pop       = data_valid && (flush || place);
+  assign hold_push = place ? (NUM_HOLDS'(1) << tag) : '0;
 
-  for (genvar h = 0; h < NUM_HOLDS; h++) begin : g_hold
-    assign hold_push[h] = place && (tag == 2'(h));
-    assign hold_pop[h]  = hold_full[h] && (flush || hold_free[h]);
-
-    snr_fifo #(
-        .DEPTH(2),
-        .WIDTH(LINE_BITS)
-    ) u_hold (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (hold_push[h]),
-        .in_ready (hold_in_ready[h]),
-        .in_data  (data_line),
-        .out_valid(hold_full[h]),
-        .out_ready(hold_pop[h]),
-        .out_data (hold_line[h]),
-        .count    (hold_count[h])
-    );
-  end
+  snr_vec_hold u_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .line_push(hold_push),
+      .line_data(data_line),
+      .line_room(hold_room),
+      .hold_line(hold_line),
+      .hold_full(hold_full),
+      .hold_free(hold_free)
+  );
 
   assign idle = !rd_req_valid && (used_q == '0) && (hold_full == '0);
 
   // Unused outputs of the walk and the queue handshakes, which the
   // reservation keeps ready.
   logic unused;
-  assign unused = ^{walk_row, walk_slot, walk_done, walk_count, walk_chunks, walk_group_first, walk_pass_last,
-                    walk_row_last, data_in_ready, tag_in_ready, tag_valid, data_count, tag_count, hold_count};
+  assign unused = ^{walk_row, walk_slot, walk_done, walk_count, walk_chunks, walk_pass_last,
+                    walk_row_last, walk_stop_row, data_in_ready, tag_in_ready, tag_valid, data_count, tag_count};
 
 endmodule

@@ -25,10 +25,12 @@ SOURCES := \
   $(RTL)/vec/snr_vec_mul.sv \
   $(RTL)/vec/snr_vec_tidx.sv \
   $(RTL)/vec/snr_vec_walk.sv \
+  $(RTL)/vec/snr_vec_hold.sv \
   $(RTL)/vec/snr_vec_rd.sv \
   $(RTL)/vec/snr_vec_seq.sv \
   $(RTL)/vec/snr_vec_lane.sv \
   $(RTL)/vec/snr_vec_red.sv \
+  $(RTL)/vec/snr_vec_look.sv \
   $(RTL)/vec/snr_vec_norm.sv \
   $(RTL)/vec/snr_vec_tables.sv \
   $(RTL)/vec/snr_vec_wasm.sv \
