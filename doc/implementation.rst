@@ -532,6 +532,12 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_spad_slice``   6,281    0      +1,306.9  +41.9     +1,696.8  +38.3     pass    26
 ``small.snr_spad_fence``   4,396    0      +946.9    +44.7     +1,066.9  +27.3     pass    10
 ``small.snr_pe``           2,780    0      +989.6    +44.3     +1,609.2  +28.9     pass    12
+``small.snr_requant``      8,164    0      +647.7    +40.2     +1,454.6  +16.8     pass    34
+``small.snr_gemm_walk``    2,544    0      +1,165.3  +44.9     +1,696.9  +28.7     pass    26
+``small.snr_gemm_ctl``     16,368   0      +1,035.4  +56.7     +1,106.4  +23.5     pass    83
+``small.snr_opt_mul``      7,808    0      +596.2    +92.7     +1,419.6  +39.1     pass    39
+``small.snr_gemm_acc``     2,393    0      +1,316.2  +31.9     +1,749.5  +39.9     pass    23
+``small.snr_gemm_slot``    4,418    0      +228.7    +54.6     +760.7    +27.3     pass    26
 =========================  =======  =====  ========  ========  ========  ========  ======  =======
 
 Every figure comes from ``make pnr-<run>`` on a machine shared with other
@@ -540,7 +546,10 @@ table. The first twelve rows ran with four cores on the tree before this
 release's unit changes, and the sources of their modules have not changed
 since. Their times were not kept run by run, but the tiny ones took 7 to 15
 minutes each. The rows below them ran on the tree of this release with two
-or three cores (``SYN_CORES``).
+or three cores (``SYN_CORES``). The last six ran with two cores each, two
+runs at a time, beside eight testbench builds, so their times are long for
+their size. The GEMM and optimizer sources they take have not changed
+since.
 
 The rows of ``snr_cp_stats``, ``snr_cp_regs`` and ``snr_cp_ctx`` are from
 before the statistics set of the interface specification. Since then ``snr_cp_stats`` holds 24 live 64-bit counters
@@ -804,11 +813,12 @@ What was not run
   Liberty models (see Synthesis).
 * ``make pnr`` as a whole target.
 * The layout runs that had not finished when this was written.
-  ``small.snr_cp_seq`` was running, and the
-  queue held the stager at ARRAY = 2, the overlap scan, the DMA write
-  engine, the optimizer lane, the vector write assembler and normalizer,
-  and the remaining leaves of the GEMM, vector unit, optimizer, scratchpad
-  and DMA.
+  ``small.snr_opt_out`` and ``small.snr_corner_turn`` were running, and the
+  queue held ``small.snr_cp_stats``, ``small.snr_cp_regs``,
+  ``small.snr_gemm_fetch``, ``small.snr_gemm_out``, ``small.snr_spad_bank``,
+  the stager at ARRAY = 2 and the optimizer lane. The command processor's
+  sequencer and context, the DMA's engines, every vector unit module and
+  the version table's 16-entry runs were not started on this tree.
 * The runs over 40,000 cells: ``small.snr_vec_rd``, ``small.snr_vec_lane``,
   ``small.snr_array.a2``, ``small.snr_gemm.a2`` and the parents
   ``small.snr_dma``, ``small.snr_tvt``, ``small.snr_cp``,

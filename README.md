@@ -75,8 +75,9 @@ lines. The top module is `snr_npu_top`.
 - Vector unit with per-class double-buffered interpolated tables (exp,
   reciprocal, rsqrt, GELU with derivative), causal softmax forward and
   backward, LayerNorm forward and backward, GELU, MSE gradient with a
-  saturating 64-bit loss register, and elementwise ops. Rows run in groups
-  of four, so one row's scalar math overlaps the other rows' passes.
+  saturating 64-bit loss register, and elementwise ops. Rows start in
+  groups of four and run in phase order, up to three groups at once, with a
+  pipelined per-row math unit that takes one row a cycle.
 - Optimizer with gradient accumulation and SGD with momentum, INT16 working
   copy, gradient norm and step-invalid flags, at eight cycles per 32-element
   group.
@@ -133,7 +134,8 @@ mutants, formal and coverage.
 | DMA, loads and stores at the same time | 16 bytes a cycle each way | 15.9 bytes a cycle in all (see known issues) | `make perf` |
 | DMA, 16 ops of 4 KB one after another, latency 50 and 200 | near 16 bytes a cycle | 12.8 and 8.7 bytes a cycle (see known issues) | `make perf` |
 | optimizer update and accumulate, cycles per 32-element group | about 8 | 8.00 in steady state | `make perf` |
-| vector unit, cycles per element on rows of 64, 256 and 1,024, large build (one chunk a cycle in brackets) | near one chunk a cycle | softmax 0.391, 0.198, 0.190 (0.188); softmax backward 0.196, 0.136, 0.130 (0.125); LayerNorm 0.528, 0.230, 0.223 (0.188); LayerNorm backward 0.384, 0.203, 0.192 (0.125) | `make perf` |
+| vector unit, cycles per element over one chunk a cycle, ops of 128 rows of 64, 128 and 256 elements, small build | within 10% of one chunk a cycle | softmax 1.007, 1.004, 1.002; softmax backward 1.011, 1.006, 1.003; LayerNorm 1.008, 1.004, 1.002; LayerNorm backward 1.012, 1.006, 1.003 | `make test` (`dv/unit/vec`, `row_rates`) |
+| the same, large build | within 10% of one chunk a cycle | softmax 1.061, 1.018, 1.007; softmax backward 1.062, 1.023, 1.011; LayerNorm 1.062, 1.021, 1.013; LayerNorm backward 1.671, 1.585, 1.543 (see known issues) | `make test` (`dv/unit/vec`, `row_rates`) |
 | cycles of one reference-layer step, large build | no figure in the requirements; the array's own busy time, about 0.7 M, is the floor | 1.55 M cycles (1.63 M before this release's unit changes, 2.46 M before the step program overlapped its units), MAC-active 36.4%, DMA busy 79.8% | `make train20` |
 | one step's gradients against NumPy float64, every trainable tensor | at most 2^-7 normalized error | 2^-8.97 at worst (model) | `make grad` |
 | one training step of the mini case (T = 32, D = 64) on the RTL | bit for bit with the model | matches | `make test` (`step_mini`) |
@@ -147,7 +149,7 @@ mutants, formal and coverage.
 | large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +916.7 ps, 4,996,503 cells, 464,434 flops (+707.9 ps before the scratchpad request slices) | `make synth-large` |
 | gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after | `make gate-reset` |
 | gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 (GEMM, vector, optimizer and commit ops, 8,280 cycles) | `make gate-test` |
-| modules routed at WC and BC | every net routed, no DRC, no negative slack | 19 of 55 runs pass, worst setup +44.1 ps (DMA address generator) | `make pnr-<run>` |
+| modules routed at WC and BC | every net routed, no DRC, no negative slack | 22 of 59 runs pass on this tree, worst setup +44.1 ps (DMA address generator) | `make pnr-<run>` |
 
 Before the scratchpad request slices, the worst paths of both builds
 crossed the scratchpad arbiter. With the slices, the small build's worst
@@ -161,7 +163,7 @@ DMA bandwidth, vector and optimizer rates are in `doc/dma.rst`,
 `doc/vector_unit.rst` and `doc/optimizer.rst`, and the synthesis and
 layout figures with what was not run in `doc/implementation.rst`.
 
-Layout runs module by module. `PNR_RUNS` in the Makefile lists 55 runs that
+Layout runs module by module. `PNR_RUNS` in the Makefile lists 59 runs that
 together hold every RTL module except the top-level glue, at the small
 build's parameters or at the reduced sizes given in
 `doc/implementation.rst`.
@@ -183,33 +185,46 @@ build's parameters or at the reduced sizes given in
   their bound in `make perf` on these cases. A second DMA op slot, or
   separate load and store units in the wait mask, would need an
   architecture change and its review.
-- The vector unit's per-row scalar math handles one row at a time, so rows
-  of 64 elements in the large build run 1.6 to 3.1 times slower than one
-  chunk a cycle. LayerNorm forward's last pass needs 1.5 read lines a cycle
-  against one. The vector cycles of a reference micro-batch were not
-  measured again.
-- A stop reaches the vector unit only at a boundary of four rows, and a
-  stopped DMA store can run one burst longer than before, because a queued
-  burst that continues a line after a 4 KB split is sent whole.
+- LayerNorm backward in the large build runs at 1.54 to 1.67 times one
+  chunk a cycle on rows of 64 to 256 elements, against the 10% of the
+  target. Its two passes read `dy`, `gamma` and `xhat`, 1.5 lines a cycle
+  for INT16 rows, through the one read port. A second read port or gamma
+  held for a whole row would be an architecture change. `perf_vec` of
+  `make perf` checks the target on the large build and is expected to fail
+  on this op. `make perf` was not run on this tree.
+- LayerNorm forward's last pass still reads 1.5 lines a cycle. Its lines
+  are fetched during the two passes before it, which brings the op to 0.83
+  lines a cycle on average, but the last phase of an op is read-bound. The
+  vector share of a reference step was not measured on this tree.
+- A stop reaches the vector unit only at the start of a group of four rows,
+  and up to three groups and one more started by the read side finish
+  first, about 9,000 cycles for rows of 1,024 elements of LayerNorm in the
+  small build (3,100 before the phase order). The first DMA of an
+  inference job does not wait for it. A stopped DMA store can run one burst
+  longer than before, because a queued burst that continues a line after a
+  4 KB split is sent whole.
 - The large build is timed with the PE, requantizer, column accumulator,
   vector lane and bank controller as Liberty models, because OpenSTA needs
   about 17 GB to link it flat. It has never been timed flat, and its timing
   report names only the ten worst paths, all from one configuration bit.
 - The vector unit's read response queue, the large build's GEMM operand
   FIFOs and its corner-turn block now sit on register-file macros. Their
-  macro side is simulated in the GEMM and vector unit testbenches
-  (`MACROS=1`) but not in the top-level tests, and neither whole build was
-  synthesized again with them. Counted with its placement halo, the vector
+  macro side is simulated in the GEMM and vector unit testbenches and in
+  three top-level tests of the small build (`MACROS=1`), and neither whole
+  build was synthesized again with them. Counted with its placement halo, the vector
   unit's queue saves no area over its flops.
 - Area fell less than hoped. The small build went from 1,299,208 to
   1,269,725 cells and from 155,325 to 150,211 flops: the array lost a third
   of its flops and the optimizer a quarter, but the vector unit's per-row
   scalar slots and the scratchpad request slices added cells.
-- Layout: 19 of the 55 runs of `PNR_RUNS` pass, and the other runs under
-  40,000 cells were still queued or running. The runs over 40,000 cells (the array and
-  the GEMM at ARRAY = 2, the vector lane, `snr_vec_rd` and every parent but
-  the stager) were not started for memory. No routed run holds
-  `snr_vec_rd`, `snr_array`, a parent or the top-level glue yet.
+- Layout: 22 of the 59 runs of `PNR_RUNS` pass on this tree. The runs of
+  `snr_cp_stats`, `snr_cp_regs` and `snr_cp_ctx` passed before the
+  statistics set changed them and are not counted, and the vector unit's
+  modules and the version table's 16-entry runs were not laid out after
+  their changes. The runs over 40,000 cells (the array and the GEMM at
+  ARRAY = 2, the vector lane, `snr_vec_rd` and every parent but the stager)
+  were not started for memory. No routed run holds `snr_vec_rd`,
+  `snr_array`, a parent or the top-level glue yet.
 - The version table's hierarchical layout (`small.snr_tvt.hier`, with its
   overlap scan placed as a macro) stopped twice in the scan's detailed
   routing, for memory on the shared build machine. The flow's hierarchical
