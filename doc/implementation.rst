@@ -538,6 +538,7 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_opt_mul``      7,808    0      +596.2    +92.7     +1,419.6  +39.1     pass    39
 ``small.snr_gemm_acc``     2,393    0      +1,316.2  +31.9     +1,749.5  +39.9     pass    23
 ``small.snr_gemm_slot``    4,418    0      +228.7    +54.6     +760.7    +27.3     pass    26
+``small.snr_corner_turn``  7,361    0      +929.6    +50.8     +1,064.2  +38.7     pass    39
 =========================  =======  =====  ========  ========  ========  ========  ======  =======
 
 Every figure comes from ``make pnr-<run>`` on a machine shared with other
@@ -546,7 +547,7 @@ table. The first twelve rows ran with four cores on the tree before this
 release's unit changes, and the sources of their modules have not changed
 since. Their times were not kept run by run, but the tiny ones took 7 to 15
 minutes each. The rows below them ran on the tree of this release with two
-or three cores (``SYN_CORES``). The last six ran with two cores each, two
+or three cores (``SYN_CORES``). The last seven ran with two cores each, two
 runs at a time, beside eight testbench builds, so their times are long for
 their size. The GEMM and optimizer sources they take have not changed
 since.
@@ -813,8 +814,8 @@ What was not run
   Liberty models (see Synthesis).
 * ``make pnr`` as a whole target.
 * The layout runs that had not finished when this was written.
-  ``small.snr_opt_out`` and ``small.snr_corner_turn`` were running, and the
-  queue held ``small.snr_cp_stats``, ``small.snr_cp_regs``,
+  ``small.snr_opt_out`` and ``small.snr_cp_stats`` were running, and the
+  queue held ``small.snr_cp_regs``,
   ``small.snr_gemm_fetch``, ``small.snr_gemm_out``, ``small.snr_spad_bank``,
   the stager at ARRAY = 2 and the optimizer lane. The command processor's
   sequencer and context, the DMA's engines, every vector unit module and

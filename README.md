@@ -149,7 +149,7 @@ mutants, formal and coverage.
 | large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +916.7 ps, 4,996,503 cells, 464,434 flops (+707.9 ps before the scratchpad request slices) | `make synth-large` |
 | gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after | `make gate-reset` |
 | gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 (GEMM, vector, optimizer and commit ops, 8,280 cycles) | `make gate-test` |
-| modules routed at WC and BC | every net routed, no DRC, no negative slack | 22 of 59 runs pass on this tree, worst setup +44.1 ps (DMA address generator) | `make pnr-<run>` |
+| modules routed at WC and BC | every net routed, no DRC, no negative slack | 23 of 59 runs pass on this tree, worst setup +44.1 ps (DMA address generator) | `make pnr-<run>` |
 
 Before the scratchpad request slices, the worst paths of both builds
 crossed the scratchpad arbiter. With the slices, the small build's worst
@@ -217,7 +217,7 @@ build's parameters or at the reduced sizes given in
   1,269,725 cells and from 155,325 to 150,211 flops: the array lost a third
   of its flops and the optimizer a quarter, but the vector unit's per-row
   scalar slots and the scratchpad request slices added cells.
-- Layout: 22 of the 59 runs of `PNR_RUNS` pass on this tree. The runs of
+- Layout: 23 of the 59 runs of `PNR_RUNS` pass on this tree. The runs of
   `snr_cp_stats`, `snr_cp_regs` and `snr_cp_ctx` passed before the
   statistics set changed them and are not counted, and the vector unit's
   modules and the version table's 16-entry runs were not laid out after
