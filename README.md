@@ -142,7 +142,7 @@ mutants, formal and coverage.
 | twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | 20 of 20 steps match, loss down 41.6%, inference first load 101 to 400 cycles after its doorbell | `make train20` |
 | random top-level programs of both classes with preemption, aborts, bus errors, configuration writes and reset, small build | every run matches the model | 50 of 50 runs (5 tests, seeds 1 to 10) | `make soak SEEDS=10` |
 | the same, large build | every run matches the model | 30 of 30 runs (5 tests, seeds 1 to 6) | `make soak BUILD=large SEEDS=6` |
-| RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.9% lines, 99.0% branches, 123 of 123 cover statements hit | `make coverage` |
+| RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.9% lines, 99.1% branches, 123 of 123 cover statements hit | `make coverage` |
 | mutants | every one caught, at most two waived | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 18 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
 | small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,251.7 ps, 1,270,030 cells, 150,204 flops (+577.9 ps before the scratchpad request slices) | `make synth-small` |
