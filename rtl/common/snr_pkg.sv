@@ -20,7 +20,7 @@ package snr_pkg;
   localparam int unsigned TT_ENTRIES = 64;
   localparam int unsigned TT_IDX_W = $clog2(TT_ENTRIES);
   localparam int unsigned NUM_ARGS = 8;
-  localparam int unsigned NUM_UNITS = 4;
+  localparam int unsigned NUM_UNITS = 5;  // DMA load, GEMM, vector, optimizer, DMA store
 
   localparam int unsigned ACC_W = 48;  // array accumulator
   localparam int unsigned TABLE_MAX_ENTRIES = 64;
@@ -54,11 +54,13 @@ package snr_pkg;
     CLS_INFER = 1'b1
   } job_class_e;
 
-  typedef enum logic [1:0] {
-    UNIT_DMA  = 2'd0,
-    UNIT_GEMM = 2'd1,
-    UNIT_VEC  = 2'd2,
-    UNIT_OPT  = 2'd3
+  // Unit numbers are the wait-mask bits.
+  typedef enum logic [2:0] {
+    UNIT_LD   = 3'd0,
+    UNIT_GEMM = 3'd1,
+    UNIT_VEC  = 3'd2,
+    UNIT_OPT  = 3'd3,
+    UNIT_ST   = 3'd4
   } unit_e;
 
   // ERROR CODES
