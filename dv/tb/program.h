@@ -11,6 +11,18 @@ namespace tb {
 
 using Line = std::array<uint8_t, SNR_LINE_BYTES>;
 
+// WAIT-MASK BITS
+// One bit per execution unit, numbered as the units. kWaitDma names both
+// DMA engines, which is what "wait for the DMA" meant while it was one unit.
+constexpr uint8_t kWaitLoad = 1u << SNR_UNIT_LOAD;
+constexpr uint8_t kWaitGemm = 1u << SNR_UNIT_GEMM;
+constexpr uint8_t kWaitVec = 1u << SNR_UNIT_VEC;
+constexpr uint8_t kWaitOpt = 1u << SNR_UNIT_OPT;
+constexpr uint8_t kWaitStore = 1u << SNR_UNIT_STORE;
+constexpr uint8_t kWaitDma = kWaitLoad | kWaitStore;
+constexpr uint8_t kWaitAll = kWaitDma | kWaitGemm | kWaitVec | kWaitOpt;
+constexpr unsigned kNumUnits = SNR_NUM_STAT_UNITS;
+
 inline snr_ref_t ref(uint32_t line, uint16_t pitch, uint8_t fmt, uint8_t frac = 0) {
   snr_ref_t r{};
   r.line = line;

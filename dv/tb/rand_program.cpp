@@ -197,7 +197,7 @@ unsigned RandProgramGen::emit(const Line& line, unsigned unit, unsigned kind, Fo
 unsigned RandProgramGen::emit_dma(const DmaArgs& args, unsigned kind, Footprint fp) {
   Program scratch;
   scratch.dma(0, args);
-  const unsigned index = emit(scratch.op(0), kUnitDma, kind, std::move(fp));
+  const unsigned index = emit(scratch.op(0), args.store ? kUnitStore : kUnitLoad, kind, std::move(fp));
   if (args.store) job_.store_ops.push_back(index);
   return index;
 }
@@ -368,8 +368,8 @@ void RandProgramGen::store_versioned(unsigned index, unsigned entry) {
   emit_dma(args, kKindStoreVersioned, fp);
 }
 
-// Loads back what an earlier store of this job wrote, so the DMA wait bit
-// must order it behind that store's write responses.
+// Loads back what an earlier store of this job wrote, so the store engine's
+// wait bit must order it behind that store's write responses.
 int RandProgramGen::read_back() {
   if (stored_shapes_.empty()) return -1;
   const StoredShape s = stored_shapes_[pick(0, static_cast<unsigned>(stored_shapes_.size() - 1))];
@@ -749,9 +749,9 @@ void RandProgramGen::loop() {
   fv.writes.push_back({out_line, out_line + rows * out_lines});
   if (deriv_line != UINT32_MAX) fv.writes.push_back({deriv_line, deriv_line + rows * deriv_lines});
   fs.reads.push_back({out_line, out_line + rows * out_lines});
-  emit(scratch.op(0), kUnitDma, kKindLoadArg, fl);
+  emit(scratch.op(0), kUnitLoad, kKindLoadArg, fl);
   emit(scratch.op(1), kUnitVec, kKindVecFirst + v.fn, fv);
-  const unsigned store_op = emit(scratch.op(2), kUnitDma, kKindStore, fs);
+  const unsigned store_op = emit(scratch.op(2), kUnitStore, kKindStore, fs);
   job_.store_ops.push_back(store_op);
 
   // Later iterations go into the trace as copies with their own addresses.
@@ -782,39 +782,37 @@ void RandProgramGen::loop() {
 }
 
 // WAIT MASKS
-// Each dynamic op gets the bit of every unit that holds an earlier op whose
-// footprint meets its own, unless a wait in between already ordered that op.
-// A static op's mask is the union over its dynamic copies, plus random
-// extra bits.
+// Each dynamic op gets the bit of every other unit that holds an earlier op
+// whose footprint meets its own, in the scratchpad or in memory, unless a
+// wait in between already ordered that op. Ops of one unit take effect in
+// op order, also on a DMA engine that holds two. A static op's mask is the
+// union over its dynamic copies, plus random extra bits.
 void RandProgramGen::finish_masks() {
   std::vector<uint8_t> mask(job_.program.size(), 0);
   for (size_t j = 0; j < trace_.size(); ++j) {
     const TraceOp& b = trace_[j];
     uint8_t need = 0;
     bool concurrent = false;
-    std::array<bool, 4> covered{};
+    std::array<bool, kNumUnits> covered{};
     for (size_t i = j; i-- > 0;) {
       const TraceOp& a = trace_[i];
-      if (!covered[a.unit]) {
-        bool conflict;
-        if (a.unit == b.unit) {
-          conflict = a.unit == kUnitDma && any_overlap(a.fp.mem_writes, b.fp.mem_reads);
-        } else {
-          conflict = any_overlap(a.fp.writes, b.fp.reads) || any_overlap(a.fp.writes, b.fp.writes) ||
-                     any_overlap(a.fp.reads, b.fp.writes);
-          concurrent = concurrent || !conflict;
-        }
+      if (!covered[a.unit] && a.unit != b.unit) {
+        const bool conflict = any_overlap(a.fp.writes, b.fp.reads) || any_overlap(a.fp.writes, b.fp.writes) ||
+                              any_overlap(a.fp.reads, b.fp.writes) || any_overlap(a.fp.mem_writes, b.fp.mem_reads) ||
+                              any_overlap(a.fp.mem_writes, b.fp.mem_writes) ||
+                              any_overlap(a.fp.mem_reads, b.fp.mem_writes);
+        concurrent = concurrent || !conflict;
         if (conflict) {
           need |= static_cast<uint8_t>(1u << a.unit);
           covered[a.unit] = true;
         }
       }
-      for (unsigned u = 0; u < 4; ++u) covered[u] = covered[u] || (mask[a.op] >> u & 1);
+      for (unsigned u = 0; u < kNumUnits; ++u) covered[u] = covered[u] || (mask[a.op] >> u & 1);
     }
-    if (chance(10)) need |= static_cast<uint8_t>(1u << pick(0, 3));
-    if (chance(3)) need = SNR_WAIT_ALL;
+    if (chance(10)) need |= static_cast<uint8_t>(1u << pick(0, kNumUnits - 1));
+    if (chance(3)) need = kWaitAll;
     mask[b.op] |= need;
-    if (concurrent && need != SNR_WAIT_ALL) ++job_.concurrent_pairs;
+    if (concurrent && need != kWaitAll) ++job_.concurrent_pairs;
   }
   for (unsigned i = 0; i < job_.program.size(); ++i) {
     const uint8_t opcode = job_.program.op(i)[0];

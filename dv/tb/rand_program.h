@@ -67,7 +67,7 @@ enum RandKind : unsigned {
 };
 const char* rand_kind_name(unsigned kind);
 
-enum RandUnit : unsigned { kUnitDma = 0, kUnitGemm = 1, kUnitVec = 2, kUnitOpt = 3, kUnitNone = 4 };
+enum RandUnit : unsigned { kUnitLoad = 0, kUnitGemm = 1, kUnitVec = 2, kUnitOpt = 3, kUnitStore = 4, kUnitNone = 5 };
 
 struct LineSpan {
   uint32_t lo, hi;  // scratchpad lines [lo, hi)

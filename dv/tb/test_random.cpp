@@ -747,20 +747,21 @@ void Scenario::process() {
 // HOST ACTIONS
 
 uint32_t Scenario::busy_units() {
-  static const unsigned stats[] = {SNR_STAT_BUSY(SNR_CLASS_TRAIN, SNR_UNIT_LOAD), SNR_STAT_BUSY(SNR_CLASS_TRAIN, SNR_UNIT_GEMM),
-                                   SNR_STAT_BUSY(SNR_CLASS_TRAIN, SNR_UNIT_VEC), SNR_STAT_BUSY(SNR_CLASS_TRAIN, SNR_UNIT_OPT)};
-  uint32_t before[4], units = 0;
-  for (unsigned u = 0; u < 4; ++u) before[u] = h_.reg_read(SNR_REG_STAT_LO(stats[u]));
-  for (unsigned u = 0; u < 4; ++u) {
-    if (h_.reg_read(SNR_REG_STAT_LO(stats[u])) != before[u]) units |= 1u << u;
+  std::array<uint32_t, kNumUnits> before{};
+  uint32_t units = 0;
+  for (unsigned u = 0; u < kNumUnits; ++u) before[u] = h_.reg_read(SNR_REG_STAT_LO(SNR_STAT_BUSY(SNR_CLASS_TRAIN, u)));
+  for (unsigned u = 0; u < kNumUnits; ++u) {
+    if (h_.reg_read(SNR_REG_STAT_LO(SNR_STAT_BUSY(SNR_CLASS_TRAIN, u))) != before[u]) units |= 1u << u;
   }
   return units;
 }
 
-const char* const kUnitNames[] = {"dma", "gemm", "vector", "optimizer"};
+const char* const kUnitNames[kNumUnits] = {"load", "gemm", "vector", "optimizer", "store"};
+constexpr unsigned kTargetCommit = kNumUnits;
 
-// Polls until training shows the target state: a unit busy (0 to 3) or a
-// commit in progress (4). Returns false when it does not come in time.
+// Polls until training shows the target state: a unit busy (a unit number)
+// or a commit in progress (kTargetCommit). Returns false when it does not
+// come in time.
 bool Scenario::wait_for(unsigned target, uint64_t max_cycles) {
   const uint64_t end = h_.env.cycle() + max_cycles;
   while (h_.env.cycle() < end) {
@@ -768,8 +769,8 @@ bool Scenario::wait_for(unsigned target, uint64_t max_cycles) {
     aim_at_commit();
     const uint32_t state = h_.reg_read(SNR_REG_STATE);
     const bool running = (state & SNR_STATE_TRAIN_ACTIVE) && !(state & SNR_STATE_INFER_ACTIVE);
-    if (target == 4 && (state & SNR_STATE_COMMIT_BUSY)) return true;
-    if (target < 4 && running && (busy_units() >> target & 1)) return true;
+    if (target == kTargetCommit && (state & SNR_STATE_COMMIT_BUSY)) return true;
+    if (target < kTargetCommit && running && (busy_units() >> target & 1)) return true;
     if (!(state & SNR_STATE_TRAIN_ACTIVE) && open_[0].empty()) return false;
   }
   return false;
@@ -777,7 +778,7 @@ bool Scenario::wait_for(unsigned target, uint64_t max_cycles) {
 
 void Scenario::abort() {
   // A third of the aborts aim at the commit drain and flip.
-  if (h_.rng() % 3 == 0) wait_for(4, 6000);
+  if (h_.rng() % 3 == 0) wait_for(kTargetCommit, 6000);
   const uint32_t state = h_.reg_read(SNR_REG_STATE);
   std::string phase = !(state & SNR_STATE_TRAIN_ACTIVE) ? "no training job"
                       : state & SNR_STATE_COMMIT_BUSY  ? "commit"
@@ -785,7 +786,7 @@ void Scenario::abort() {
                                                           : "running";
   if (phase == "running") {
     const uint32_t units = busy_units();
-    for (unsigned u = 0; u < 4; ++u)
+    for (unsigned u = 0; u < kNumUnits; ++u)
       if (units >> u & 1) hit(std::string("abort running, ") + kUnitNames[u] + " busy");
   }
   hit("abort " + phase);
@@ -808,11 +809,11 @@ void Scenario::aim_at_commit() {
   if (!step.aim_armed || !h_.env.mem.b_held()) return;
   step.aim_armed = false;
 
-  // The commit follows the response at once only with no other unit busy
-  // and no inference job open.
+  // The commit follows the response at once only with no unit but the
+  // store engine busy and no inference job open.
   const uint32_t state = h_.reg_read(SNR_REG_STATE);
   const bool quiet = (state & SNR_STATE_TRAIN_ACTIVE) && !(state & SNR_STATE_INFER_ACTIVE) && open_[1].empty() &&
-                     (busy_units() & ~1u) == 0;
+                     (busy_units() & ~(1u << SNR_UNIT_STORE)) == 0;
   // Aborts and doorbells take turns at random, but a window not yet hit
   // goes first.
   if (options_.aim_aborts) {
@@ -1170,12 +1171,12 @@ void Scenario::run() {
         h_.env.cycle() >= next_infer_) {
       // Half of the doorbells wait for a chosen unit to be busy with
       // training work, or for a commit, so every unit state gets preempted.
-      if (h_.rng() % 2 == 0) wait_for(static_cast<unsigned>(h_.rng() % 5), 4000);
+      if (h_.rng() % 2 == 0) wait_for(static_cast<unsigned>(h_.rng() % (kTargetCommit + 1)), 4000);
       const uint32_t state = h_.reg_read(SNR_REG_STATE);
       if ((state & SNR_STATE_TRAIN_ACTIVE) && !(state & SNR_STATE_INFER_ACTIVE)) {
         if (state & SNR_STATE_COMMIT_BUSY) hit("doorbell during commit");
         const uint32_t units = busy_units();
-        for (unsigned u = 0; u < 4; ++u)
+        for (unsigned u = 0; u < kNumUnits; ++u)
           if (units >> u & 1) hit(std::string("preempt with ") + kUnitNames[u] + " busy");
         if (!units) hit("preempt with no unit busy");
       }
@@ -1296,7 +1297,7 @@ void abort_while_stopping(Harness& h, bool dma_training) {
     h.mem_load(slow, random_bytes(h.rng, 0x8000));
     h.env.mem.add_delay(slow, slow + 0x8000, 200, 0);
     train.load(0, kEntryIn, 0x60000, 1024, 1024, 32, layout.train_data, 16);
-    train.store(SNR_WAIT_DMA, kEntryWork, 0, 1024, 1024, 32, layout.train_data, 16);
+    train.store(kWaitDma, kEntryWork, 0, 1024, 1024, 32, layout.train_data, 16);
     train.commit();
   } else {
     train = plan.program;
@@ -1307,7 +1308,7 @@ void abort_while_stopping(Harness& h, bool dma_training) {
   h.env.mem.add_delay(slow, slow + 0x4000, 1500, 0);
   Program infer;
   infer.load(0, kEntryIn, 0x70000, 1024, 1024, 16, layout.infer_data, 16);
-  infer.store(SNR_WAIT_DMA, kEntryOut, 0x30000, 1024, 1024, 16, layout.infer_data, 16);
+  infer.store(kWaitDma, kEntryOut, 0x30000, 1024, 1024, 16, layout.infer_data, 16);
   infer.end();
 
   const uint64_t step = submit_program(h, SNR_CLASS_TRAIN, train, layout.train_prog, kTrainImage);
@@ -1379,8 +1380,8 @@ SNR_TEST(config_at_start_sweep, kGroupSmall, 20000000) {
     o.r[3] = ref(w2, 1, SNR_FMT_INT32, 16);
     o.r[4] = ref(m2, 1, SNR_FMT_INT32, 16);
     o.r[5] = ref(c, 1, SNR_FMT_INT16, 8);
-    p.opt(SNR_WAIT_DMA, o);
-    p.store(SNR_WAIT_OPT, kEntryOut, 0x000, 128, 128, 1, w2, 2);
+    p.opt(kWaitDma, o);
+    p.store(kWaitOpt, kEntryOut, 0x000, 128, 128, 1, w2, 2);
     p.store(0, kEntryOut, 0x080, 128, 128, 1, m2, 2);
     p.end();
 
@@ -1441,7 +1442,7 @@ SNR_TEST(abort_preempted_at_start, kGroupSmall, 8000000) {
   h.env.mem.add_delay(kTrainImage, kTrainImage + 0x8000, 400, 0);
   Program infer;
   infer.load(0, kEntryIn, 0x70000, 1024, 1024, 16, layout.infer_data, 16);
-  infer.store(SNR_WAIT_DMA, kEntryOut, 0x30000, 1024, 1024, 16, layout.infer_data, 16);
+  infer.store(kWaitDma, kEntryOut, 0x30000, 1024, 1024, 16, layout.infer_data, 16);
   infer.end();
 
   const uint64_t job = submit_program(h, SNR_CLASS_INFER, infer, layout.infer_prog, kInferImage);
