@@ -520,7 +520,7 @@ int main() {
     d.rows = 3;
     d.spad_pitch = 2;
     d.spad_line = 0x1234;
-    p.dma(SNR_WAIT_GEMM, d);
+    p.dma(kWaitGemm, d);
     const Line& l = p.op(0);
     check(l[0] == 0x10 && l[1] == 2 && l[3] == 1 && l[4] == 3 && l[5] == 5 && l[6] == 2, "DMA header and flags");
     check(field<uint64_t>(l, 8) == 0x1122334455667780ull, "DMA mem_offset at byte 8");
@@ -539,7 +539,7 @@ int main() {
     g.a = ref(100, 2, SNR_FMT_INT8, 5);
     g.b = ref(200, 3, SNR_FMT_INT16, 0);
     g.c = ref(300, 4, SNR_FMT_INT32, 0);
-    p.gemm(SNR_WAIT_DMA, g, SNR_OPF_GRAD);
+    p.gemm(kWaitDma, g, SNR_OPF_GRAD);
     const Line& m = p.op(1);
     check(m[0] == 0x20 && m[1] == 1 && m[2] == 1 && m[3] == 2, "GEMM header");
     check(field<uint16_t>(m, 4) == 17 && field<uint16_t>(m, 6) == 9 && field<uint16_t>(m, 8) == 33, "GEMM shape");
@@ -564,7 +564,7 @@ int main() {
     o.fn = SNR_OPT_UPDATE;
     o.count = 1000;
     o.r[0] = ref(40, 0, SNR_FMT_INT32, 12);
-    p.opt(SNR_WAIT_OPT, o, SNR_OPF_FIRST);
+    p.opt(kWaitOpt, o, SNR_OPF_FIRST);
     const Line& q = p.op(3);
     check(q[0] == 0x40 && q[2] == 16 && q[3] == 1 && field<uint32_t>(q, 4) == 1000 && field<uint32_t>(q, 8) == 40 &&
               q[15] == 12, "OPT layout");

@@ -134,6 +134,19 @@ uint64_t StatsProbe::count(unsigned index, uint64_t first, uint64_t last) const 
   throw TestFailure("statistics probe does not count counter " + std::to_string(index));
 }
 
+uint64_t StatsProbe::together(unsigned busy_a, unsigned busy_b, uint64_t first, uint64_t last) const {
+  const bool busy = busy_a >= snr::STAT_BUSY && busy_a < snr::STAT_COUNT && busy_b >= snr::STAT_BUSY &&
+                    busy_b < snr::STAT_COUNT;
+  if (!busy) throw TestFailure("statistics probe: together() takes two busy counters");
+  if (last < first) return 0;
+  if (!recorded(first, last)) throw TestFailure("statistics probe has no record of cycles " + std::to_string(first) +
+                                                " to " + std::to_string(last));
+  const uint32_t both = (1u << (busy_a - snr::STAT_BUSY)) | (1u << (busy_b - snr::STAT_BUSY));
+  uint64_t n = 0;
+  for (uint64_t i = first - base_; i <= last - base_; ++i) n += (units_[i] & both) == both;
+  return n;
+}
+
 uint64_t StatsProbe::first_burst(uint64_t cycle, uint64_t lo, uint64_t hi) const {
   for (const Burst& burst : bursts_)
     if (burst.cycle >= cycle && burst.addr < hi && burst.addr >= lo) return burst.cycle;

@@ -26,6 +26,8 @@ class StatsProbe {
 
   // Events of counter index (snr::Stat numbering) in cycles [first, last].
   uint64_t count(unsigned index, uint64_t first, uint64_t last) const;
+  // Cycles in [first, last] in which both busy counters count.
+  uint64_t together(unsigned busy_a, unsigned busy_b, uint64_t first, uint64_t last) const;
   bool recorded(uint64_t first, uint64_t last) const;
   uint64_t first_cycle() const { return base_; }
 

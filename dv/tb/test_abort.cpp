@@ -145,7 +145,7 @@ SNR_TEST(abort_preempted, kGroupSmall, 8000000) {
   h.env.mem.add_delay(slow, slow + 0x4000, 3000, 0);
   Program infer;
   infer.load(0, kEntryIn, 0x70000, 1024, 1024, 16, layout.infer_data, 16);
-  infer.store(SNR_WAIT_DMA, kEntryOut, 0x30000, 1024, 1024, 16, layout.infer_data, 16);
+  infer.store(kWaitDma, kEntryOut, 0x30000, 1024, 1024, 16, layout.infer_data, 16);
   infer.end();
 
   const uint64_t step = submit_program(h, SNR_CLASS_TRAIN, plan.program, layout.train_prog, kTrainImage);

@@ -65,7 +65,7 @@ SNR_TEST(spad_port_contention, kGroupSmall | kGroupLarge, 20000000) {
   o.count = kGradCount;
   o.r[0] = ref(grad, 1, SNR_FMT_INT32, 16);
   o.r[1] = ref(acc, 1, SNR_FMT_INT32, 16);
-  p.opt(SNR_WAIT_DMA, o, SNR_OPF_FIRST);
+  p.opt(kWaitDma, o, SNR_OPF_FIRST);
 
   GemmArgs g;
   g.mode = SNR_GEMM_AB;
@@ -101,7 +101,7 @@ SNR_TEST(spad_port_contention, kGroupSmall | kGroupLarge, 20000000) {
   }
   p.loop(0, static_cast<uint16_t>(body), kPasses);
 
-  const uint8_t all = SNR_WAIT_DMA | SNR_WAIT_GEMM | SNR_WAIT_VEC | SNR_WAIT_OPT;
+  const uint8_t all = kWaitDma | kWaitGemm | kWaitVec | kWaitOpt;
   p.store(all, kEntryOut, kOutAcc, SNR_LINE_BYTES, SNR_LINE_BYTES, grad_lines, acc, 1);
   p.store(0, kEntryOut, kOutGemm, kDim * 2, kDim * 2, kDim, gc, gemm_pitch);
   p.store(0, kEntryOut, kOutVec, SNR_LINE_BYTES, SNR_LINE_BYTES, 64, vout, 1);
@@ -118,7 +118,7 @@ SNR_TEST(spad_port_contention, kGroupSmall | kGroupLarge, 20000000) {
   Program infer;
   infer.load(0, kEntryIn, kVecIn, SNR_LINE_BYTES, SNR_LINE_BYTES, 2, iva, 1);
   infer.load(0, kEntryIn, kInferIn, 4096, 4096, infer_rows, idata, row_lines_4k);
-  infer.store(SNR_WAIT_DMA, kEntryOut, kOutInfer, 4096, 4096, infer_rows, idata, row_lines_4k);
+  infer.store(kWaitDma, kEntryOut, kOutInfer, 4096, 4096, infer_rows, idata, row_lines_4k);
   for (unsigned i = 0; i < kInferVecOps; ++i) {
     VecArgs v;
     v.fn = SNR_VEC_ADD;
@@ -129,7 +129,7 @@ SNR_TEST(spad_port_contention, kGroupSmall | kGroupLarge, 20000000) {
     v.r[3] = ref(ivout + i % 64, 1, SNR_FMT_INT16, 8);
     infer.vec(0, v);
   }
-  infer.store(SNR_WAIT_DMA | SNR_WAIT_VEC, kEntryOut, kOutInferVec, SNR_LINE_BYTES, SNR_LINE_BYTES, 64, ivout, 1);
+  infer.store(kWaitDma | kWaitVec, kEntryOut, kOutInferVec, SNR_LINE_BYTES, SNR_LINE_BYTES, 64, ivout, 1);
   infer.end();
   h.mem_load(kScratch0 + kInferIn, random_bytes(h.rng, uint64_t{infer_rows} * 4096));
 

@@ -20,7 +20,7 @@ Program dirty_then(const Layout& layout, unsigned cls) {
   Program p;
   const uint32_t line = cls == SNR_CLASS_TRAIN ? layout.train_data : layout.infer_data;
   p.load(0, kEntryIn, 0, 64, 64, 16, line, 1);
-  if (cls == SNR_CLASS_TRAIN) p.store(SNR_WAIT_DMA, kEntryMaster, 0, 64, 64, 16, line, 1);
+  if (cls == SNR_CLASS_TRAIN) p.store(kWaitDma, kEntryMaster, 0, 64, 64, 16, line, 1);
   return p;
 }
 
@@ -38,7 +38,7 @@ SNR_TEST(err_window, kGroupSmall, 2000000) {
   g.m = g.n = g.k = 4;
   g.a = g.b = ref(layout.train_data, 1, SNR_FMT_INT16);
   g.c = ref(layout.infer_base + 8, 1, SNR_FMT_INT16);
-  const unsigned bad = train.gemm(SNR_WAIT_DMA, g);
+  const unsigned bad = train.gemm(kWaitDma, g);
   train.commit();
   const uint64_t slot = run_program(h, SNR_CLASS_TRAIN, train, layout.train_prog, kTrainImage, 400000);
   expect_job_error(h, slot, SNR_CLASS_TRAIN, SNR_ERR_WINDOW, bad, "training op outside its window");
@@ -54,7 +54,7 @@ SNR_TEST(err_window, kGroupSmall, 2000000) {
 
   Program edge;
   edge.load(0, kEntryIn, 0, 64, 64, 2, layout.infer_limit - 2, 1);
-  const unsigned past = edge.load(SNR_WAIT_DMA, kEntryIn, 0, 64, 64, 2, layout.infer_limit - 1, 1);
+  const unsigned past = edge.load(kWaitDma, kEntryIn, 0, 64, 64, 2, layout.infer_limit - 1, 1);
   edge.end();
   const uint64_t slot3 = run_program(h, SNR_CLASS_INFER, edge, layout.infer_prog, kInferImage, 400000);
   expect_job_error(h, slot3, SNR_CLASS_INFER, SNR_ERR_WINDOW, past, "load one line past the window limit");
@@ -319,12 +319,12 @@ SNR_TEST(err_class, kGroupSmall, 2000000) {
       mse.cols = 32;
       mse.r[0] = mse.r[1] = mse.r[3] = ref(layout.infer_data, 1, SNR_FMT_INT16, 8);
       mse.c0 = 256;
-      index = p.vec(SNR_WAIT_DMA, mse);
+      index = p.vec(kWaitDma, mse);
     } else {
       OptArgs acc;
       acc.count = 32;
       acc.r[0] = acc.r[1] = ref(layout.infer_data, 0, SNR_FMT_INT32, 16);
-      index = p.opt(SNR_WAIT_DMA, acc, SNR_OPF_FIRST);
+      index = p.opt(kWaitDma, acc, SNR_OPF_FIRST);
     }
     p.end();
     const uint64_t slot = run_program(h, SNR_CLASS_INFER, p, layout.infer_prog, kInferImage, 400000);

@@ -62,10 +62,10 @@ void run_case(Harness& h, const Layout& layout, const GemmCase& c, uint64_t& out
   g.a = ref(a_line, static_cast<uint16_t>(a_spitch), static_cast<uint8_t>(c.a_fmt), static_cast<uint8_t>(a_frac));
   g.b = ref(b_line, static_cast<uint16_t>(b_spitch), static_cast<uint8_t>(c.b_fmt), static_cast<uint8_t>(b_frac));
   g.c = ref(c_line, static_cast<uint16_t>(c_lines), static_cast<uint8_t>(c.out_fmt));
-  const unsigned gemm_op = p.gemm(SNR_WAIT_DMA, g);
+  const unsigned gemm_op = p.gemm(kWaitDma, g);
   const uint32_t c_bytes = c.m * c_lines * 64;
   if (out_offset + c_bytes > kScratchSize) out_offset = 0;
-  p.store(SNR_WAIT_GEMM, kEntryOut, out_offset, c_lines * 64, c_lines * 64, static_cast<uint16_t>(c.m), c_line,
+  p.store(kWaitGemm, kEntryOut, out_offset, c_lines * 64, c_lines * 64, static_cast<uint16_t>(c.m), c_line,
           static_cast<uint16_t>(c_lines));
   p.end();
 

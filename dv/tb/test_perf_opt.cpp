@@ -40,10 +40,10 @@ uint64_t run_opt_job(Harness& h, const Layout& layout, const OptKind& kind, uint
   op.r[1] = op.r[3] = ref(lx, 0, SNR_FMT_INT32, 16);
   op.r[2] = op.r[4] = ref(lv, 0, SNR_FMT_INT32, 16);
   op.r[5] = ref(lw, 0, SNR_FMT_INT16, 12);
-  p.opt(SNR_WAIT_DMA, op, kind.flags);
+  p.opt(kWaitDma, op, kind.flags);
   // Only what the op wrote goes out, because the rest of the scratchpad
   // holds no defined value.
-  p.store(SNR_WAIT_OPT, kEntryOut, 0, bytes32, bytes32, 1, lx, lines32);
+  p.store(kWaitOpt, kEntryOut, 0, bytes32, bytes32, 1, lx, lines32);
   if (kind.fn == SNR_OPT_UPDATE) {
     p.store(0, kEntryOut, bytes32, bytes32, bytes32, 1, lv, lines32);
     p.store(0, kEntryOut, 2 * bytes32, count * 2, count * 2, 1, lw, lines32 / 2);

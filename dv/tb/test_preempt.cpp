@@ -60,11 +60,11 @@ SNR_TEST(preempt_dma_gemm, kGroupSmall | kGroupLarge, 12000000) {
   };
   p.load(0, kEntryIn, src1, k * 2, k * 2, static_cast<uint16_t>(a), a1, k_lines);
   p.load(0, kEntryIn, src1 + a_bytes, k * 2, k * 2, n, b1, k_lines);
-  gemm(a1, b1, c1, SNR_WAIT_DMA);
+  gemm(a1, b1, c1, kWaitDma);
   p.load(0, kEntryIn, src2, k * 2, k * 2, static_cast<uint16_t>(a), a2, k_lines);
   p.load(0, kEntryIn, src2 + a_bytes, k * 2, k * 2, n, b2, k_lines);
-  gemm(a2, b2, c2, SNR_WAIT_DMA | SNR_WAIT_GEMM);
-  p.store(SNR_WAIT_GEMM, kEntryOut, 0x10000, n * 2, n * 2, static_cast<uint16_t>(a), c1, out_lines);
+  gemm(a2, b2, c2, kWaitDma | kWaitGemm);
+  p.store(kWaitGemm, kEntryOut, 0x10000, n * 2, n * 2, static_cast<uint16_t>(a), c1, out_lines);
   p.store(0, kEntryOut, 0x18000, n * 2, n * 2, static_cast<uint16_t>(a), c2, out_lines);
   // the first result becomes the next working copy, so commit flips entry 4
   p.store(0, kEntryWork, 0, n * 2, n * 2, static_cast<uint16_t>(a), c1, out_lines);
@@ -110,11 +110,11 @@ SNR_TEST(preempt_dma_rows, kGroupSmall | kGroupLarge, 12000000) {
 
   Program p;
   p.load(0, kEntryIn, src, pitch, row_bytes, rows, layout.train_data, spad_pitch);
-  p.store(SNR_WAIT_DMA, kEntryOut, 0, spad_pitch * 64, spad_pitch * 64, rows, layout.train_data, spad_pitch);
+  p.store(kWaitDma, kEntryOut, 0, spad_pitch * 64, spad_pitch * 64, rows, layout.train_data, spad_pitch);
   p.end();
   Program small;
   small.load(0, kEntryIn, 0x40000, 64, 64, 2, layout.infer_data, 1);
-  small.store(SNR_WAIT_DMA, kEntryOut, 0x40000, 64, 64, 2, layout.infer_data, 1);
+  small.store(kWaitDma, kEntryOut, 0x40000, 64, 64, 2, layout.infer_data, 1);
   small.end();
   h.mem_load(kScratch0 + 0x40000, random_bytes(h.rng, 128));
   h.mem_load(kInferImage, small.image());

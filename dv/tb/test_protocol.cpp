@@ -58,7 +58,7 @@ SNR_TEST(protocol_commit_waits_write, kGroupSmall, 4000000) {
 
   Program p;
   p.load(0, kEntryIn, 0x60000, 1024, 1024, 4, layout.train_data, 16);
-  p.store(SNR_WAIT_DMA, kEntryWork, 0, 1024, 1024, 4, layout.train_data, 16);
+  p.store(kWaitDma, kEntryWork, 0, 1024, 1024, 4, layout.train_data, 16);
   p.commit();
   const uint64_t slot = submit_program(h, SNR_CLASS_TRAIN, p, layout.train_prog, kTrainImage);
 
@@ -121,13 +121,13 @@ SNR_TEST(protocol_infer_at_commit, kGroupSmall, 60000000) {
     const uint32_t line = layout.train_data;
     Program train;
     train.load(0, kEntryIn, 0x60000, 0x400, 0x400, 2, line, 16);
-    train.store(SNR_WAIT_DMA, kEntryMaster, 0, 0x400, 0x400, 1, line, 16);
+    train.store(kWaitDma, kEntryMaster, 0, 0x400, 0x400, 1, line, 16);
     train.store(0, kEntryWork, 0, 0x400, 0x400, 1, line + 16, 16);
     train.commit();
     Program infer;
     infer.load(0, kEntryMaster, 0, 0x400, 0x400, 1, layout.infer_data, 16);
     infer.load(0, kEntryWork, 0, 0x400, 0x400, 1, layout.infer_data + 16, 16);
-    infer.store(SNR_WAIT_DMA, kEntryOut, 0x40000, 0x400, 0x400, 2, layout.infer_data, 16);
+    infer.store(kWaitDma, kEntryOut, 0x40000, 0x400, 0x400, 2, layout.infer_data, 16);
     infer.end();
 
     const uint64_t step = submit_program(h, SNR_CLASS_TRAIN, train, layout.train_prog, kTrainImage);
@@ -216,7 +216,7 @@ SNR_TEST(protocol_failed_step_drains, kGroupSmall, 4000000) {
 
   Program first;
   first.load(0, kEntryIn, 0x60000, 1024, 1024, 4, line, 16);
-  const unsigned store_op = first.store(SNR_WAIT_DMA, kEntryMaster, 0, 1024, 1024, 4, line, 16);
+  const unsigned store_op = first.store(kWaitDma, kEntryMaster, 0, 1024, 1024, 4, line, 16);
   VecArgs softmax;
   softmax.fn = SNR_VEC_SMAX_FWD;
   softmax.rows = 4;
@@ -227,7 +227,7 @@ SNR_TEST(protocol_failed_step_drains, kGroupSmall, 4000000) {
   first.commit();
   Program second;
   second.load(0, kEntryIn, 0x61000, 1024, 1024, 1, line, 16);
-  second.store(SNR_WAIT_DMA, kEntryWork, 0, 1024, 1024, 1, line, 16);
+  second.store(kWaitDma, kEntryWork, 0, 1024, 1024, 1, line, 16);
   second.commit();
 
   uint64_t error_cycle = 0;
@@ -285,7 +285,7 @@ SNR_TEST(protocol_abort_drains_reads, kGroupSmall, 4000000) {
 
   Program p;
   p.load(0, kEntryIn, 0x70000, 1024, 1024, 4, layout.train_data, 16);
-  p.store(SNR_WAIT_DMA, kEntryWork, 0, 1024, 1024, 4, layout.train_data, 16);
+  p.store(kWaitDma, kEntryWork, 0, 1024, 1024, 4, layout.train_data, 16);
   p.commit();
 
   uint64_t last_read_open = 0;
@@ -337,11 +337,11 @@ SNR_TEST(protocol_abort_read_error, kGroupSmall, 4000000) {
 
   Program first;
   first.load(0, kEntryIn, 0x78000, 1024, 1024, 4, line, 16);
-  first.store(SNR_WAIT_DMA, kEntryMaster, 0, 1024, 1024, 4, line, 16);
+  first.store(kWaitDma, kEntryMaster, 0, 1024, 1024, 4, line, 16);
   first.commit();
   Program second;
   second.load(0, kEntryIn, 0x7C000, 1024, 1024, 4, line, 16);
-  second.store(SNR_WAIT_DMA, kEntryWork, 0, 1024, 1024, 4, line, 16);
+  second.store(kWaitDma, kEntryWork, 0, 1024, 1024, 4, line, 16);
   second.store(0, kEntryOut, 0x7C000, 1024, 1024, 4, line, 16);
   second.commit();
 

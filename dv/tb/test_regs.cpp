@@ -337,7 +337,7 @@ SNR_TEST(reg_reset_traffic, kGroupSmall | kGroupLarge, 3000000) {
     Program p;
     p.load(0, kEntryIn, 0, 1024, 1024, chunk / 1024, layout.train_data, 16);
     for (unsigned round = 0; round < 16; ++round)
-      p.store(SNR_WAIT_DMA, kEntryOut, chunk * round, 1024, 1024, chunk / 1024, layout.train_data, 16);
+      p.store(kWaitDma, kEntryOut, chunk * round, 1024, 1024, chunk / 1024, layout.train_data, 16);
     p.end();
     return p;
   };

@@ -81,8 +81,8 @@ SNR_TEST(review_dma_reload, kGroupSmall, 4000000) {
     Program p;
     p.load(0, kEntryIn, x, row, row, rows, l0, 1);
     p.load(0, kEntryIn, y, row, row, rows, l1, 1);
-    p.store(SNR_WAIT_DMA, kEntryOut, spill, row, row, rows, l0, 1);
-    p.load(SNR_WAIT_DMA, kEntryOut, spill, row, row, rows, l2, 1);
+    p.store(kWaitDma, kEntryOut, spill, row, row, rows, l0, 1);
+    p.load(kWaitDma, kEntryOut, spill, row, row, rows, l2, 1);
     VecArgs add;
     add.fn = SNR_VEC_ADD;
     add.rows = rows;
@@ -90,8 +90,8 @@ SNR_TEST(review_dma_reload, kGroupSmall, 4000000) {
     add.r[0] = ref(l2, 1, SNR_FMT_INT16, 8);
     add.r[1] = ref(l1, 1, SNR_FMT_INT16, 8);
     add.r[3] = ref(l3, 1, SNR_FMT_INT16, 8);
-    p.vec(SNR_WAIT_DMA, add);
-    p.store(SNR_WAIT_VEC, kEntryOut, result, row, row, rows, l3, 1);
+    p.vec(kWaitDma, add);
+    p.store(kWaitVec, kEntryOut, result, row, row, rows, l3, 1);
     p.end();
 
     reloads = 0;
@@ -126,7 +126,7 @@ SNR_TEST(review_abort_long_gemm, kGroupSmall, 6000000) {
   Program first;
   first.load(0, kEntryIn, 0x10000, k * 2, k * 2, 8, la, a_lines);
   first.load(0, kEntryIn, 0x20000, k, k, 8, lb, b_lines);
-  first.store(SNR_WAIT_DMA, kEntryMaster, 0, 1024, 1024, 1, la, 1);
+  first.store(kWaitDma, kEntryMaster, 0, 1024, 1024, 1, la, 1);
   GemmArgs big;
   big.mode = SNR_GEMM_ABT;
   big.m = 8;
@@ -138,8 +138,8 @@ SNR_TEST(review_abort_long_gemm, kGroupSmall, 6000000) {
   big.a = ref(la, a_lines, SNR_FMT_INT16);
   big.b = ref(lb, b_lines, SNR_FMT_INT8, 2);
   big.c = ref(lc, 1, SNR_FMT_INT16);
-  const unsigned gemm_op = first.gemm(SNR_WAIT_DMA, big);
-  first.store(SNR_WAIT_GEMM, kEntryWork, 0, 16, 16, 8, lc, 1);
+  const unsigned gemm_op = first.gemm(kWaitDma, big);
+  first.store(kWaitGemm, kEntryWork, 0, 16, 16, 8, lc, 1);
   first.commit();
 
   // The next step loads its activations into the aborted GEMM's output lines.
@@ -157,8 +157,8 @@ SNR_TEST(review_abort_long_gemm, kGroupSmall, 6000000) {
   small.a = ref(lc, 1, SNR_FMT_INT16);
   small.b = ref(la, 1, SNR_FMT_INT16);
   small.c = ref(lb, 1, SNR_FMT_INT16);
-  second.gemm(SNR_WAIT_DMA, small);
-  second.store(SNR_WAIT_GEMM, kEntryOut, 0x28000, 16, 16, 8, lb, 1);
+  second.gemm(kWaitDma, small);
+  second.store(kWaitGemm, kEntryOut, 0x28000, 16, 16, 8, lb, 1);
   second.store(0, kEntryOut, 0x29000, 64, 64, 8, lc, 1);
   second.store(0, kEntryWork, 0, 16, 16, 8, lb, 1);
   second.commit();
@@ -217,15 +217,15 @@ SNR_TEST(review_abort_store, kGroupSmall, 6000000) {
 
   Program aborted;
   aborted.load(0, kEntryIn, 0x30000, 1024, 1024, 16, line, 16);
-  const unsigned store_op = aborted.store(SNR_WAIT_DMA, kEntryMaster, 0, 1024, 1024, 16, line, 16);
+  const unsigned store_op = aborted.store(kWaitDma, kEntryMaster, 0, 1024, 1024, 16, line, 16);
   aborted.commit();
   Program other;
   other.load(0, kEntryIn, 0x34000, 1024, 1024, 1, line + 512, 16);
-  other.store(SNR_WAIT_DMA, kEntryWork, 0, 1024, 1024, 1, line + 512, 16);
+  other.store(kWaitDma, kEntryWork, 0, 1024, 1024, 1, line + 512, 16);
   other.commit();
   Program rewrite;
   rewrite.load(0, kEntryIn, 0x38000, 1024, 1024, 16, line, 16);
-  rewrite.store(SNR_WAIT_DMA, kEntryMaster, 0, 1024, 1024, 16, line, 16);
+  rewrite.store(kWaitDma, kEntryMaster, 0, 1024, 1024, 16, line, 16);
   rewrite.commit();
 
   h.mem_load(kTrainImage, aborted.image());
@@ -293,11 +293,11 @@ SNR_TEST(review_preempted_read_error, kGroupSmall, 6000000) {
 
   Program train;
   const unsigned load_op = train.load(0, kEntryIn, 0x40000, 1024, 1024, 32, line, 16);
-  train.store(SNR_WAIT_DMA, kEntryMaster, 0, 1024, 1024, 1, line, 16);
+  train.store(kWaitDma, kEntryMaster, 0, 1024, 1024, 1, line, 16);
   const unsigned commit_op = train.commit();
   Program infer;
   infer.load(0, kEntryIn, 0x50000, 64, 64, 4, layout.infer_data, 1);
-  infer.store(SNR_WAIT_DMA, kEntryOut, 0x50000, 64, 64, 4, layout.infer_data, 1);
+  infer.store(kWaitDma, kEntryOut, 0x50000, 64, 64, 4, layout.infer_data, 1);
   infer.end();
 
   uint64_t error_cycle = 0;
@@ -400,11 +400,11 @@ GradStep grad_step(const Layout& layout, Saturating where, bool grad) {
     g.m0 = 16384;
     g.out_shift = 0;
     g.b = ref(ly, 1, SNR_FMT_INT16);
-    p.gemm(SNR_WAIT_DMA, g, flag);
+    p.gemm(kWaitDma, g, flag);
     s.grad_out = 0x10000;
     s.grad_bytes = d * 128;
     s.elem_bytes = 4;
-    p.store(SNR_WAIT_GEMM, kEntryOut, s.grad_out, 128, 128, d, lc, 2);
+    p.store(kWaitGemm, kEntryOut, s.grad_out, 128, 128, d, lc, 2);
   } else {
     VecArgs add;
     add.fn = SNR_VEC_ADD;
@@ -413,16 +413,16 @@ GradStep grad_step(const Layout& layout, Saturating where, bool grad) {
     add.r[0] = ref(lx, 1, SNR_FMT_INT16);
     add.r[1] = ref(ly, 1, SNR_FMT_INT16);
     add.r[3] = ref(lg, 1, SNR_FMT_INT16);
-    p.vec(SNR_WAIT_DMA, add, flag);
+    p.vec(kWaitDma, add, flag);
     s.grad_out = 0x10000;
     s.grad_bytes = t * row;
     s.elem_bytes = 2;
-    p.store(SNR_WAIT_VEC, kEntryOut, s.grad_out, row, row, t, lg, 1);
+    p.store(kWaitVec, kEntryOut, s.grad_out, row, row, t, lg, 1);
     // a GRAD GEMM that stays in range must not invalidate the step
     g.m0 = 1;
     g.out_shift = 8;
     g.b = ref(lg, 1, SNR_FMT_INT16);
-    p.gemm(SNR_WAIT_VEC, g, SNR_OPF_GRAD);
+    p.gemm(kWaitVec, g, SNR_OPF_GRAD);
   }
 
   OptArgs acc;
@@ -430,7 +430,7 @@ GradStep grad_step(const Layout& layout, Saturating where, bool grad) {
   acc.count = count;
   acc.r[0] = ref(lc, 0, SNR_FMT_INT32, 16);
   acc.r[1] = ref(lacc, 0, SNR_FMT_INT32, 16);
-  p.opt(SNR_WAIT_GEMM, acc, SNR_OPF_FIRST);
+  p.opt(kWaitGemm, acc, SNR_OPF_FIRST);
   OptArgs update;
   update.fn = SNR_OPT_UPDATE;
   update.count = count;
@@ -438,8 +438,8 @@ GradStep grad_step(const Layout& layout, Saturating where, bool grad) {
   update.r[1] = update.r[3] = ref(lm, 0, SNR_FMT_INT32, 16);
   update.r[2] = update.r[4] = ref(lv, 0, SNR_FMT_INT32, 16);
   update.r[5] = ref(lw, 0, SNR_FMT_INT16, 12);
-  p.opt(SNR_WAIT_OPT, update);
-  p.store(SNR_WAIT_OPT, kEntryMaster, 0, count * 4, count * 4, 1, lm, 1);
+  p.opt(kWaitOpt, update);
+  p.store(kWaitOpt, kEntryMaster, 0, count * 4, count * 4, 1, lm, 1);
   p.store(0, kEntryMomentum, 0, count * 4, count * 4, 1, lv, 1);
   p.store(0, kEntryWork, 0, count * 2, count * 2, 1, lw, 1);
   p.commit();
@@ -543,15 +543,15 @@ SNR_TEST(review_status_before_head, kGroupSmall, 8000000) {
   {
     Program p;
     p.load(0, kEntryIn, 0, 64, 64, 16, line, 1);
-    p.store(SNR_WAIT_DMA, kEntryWork, 0, 64, 64, 16, line, 1);
+    p.store(kWaitDma, kEntryWork, 0, 64, 64, 16, line, 1);
     p.commit();
     jobs.push_back({"committed step", SNR_CLASS_TRAIN, p, SNR_OUTCOME_COMMITTED, false});
   }
   {
     Program p;
     p.load(0, kEntryIn, 0, 64, 64, 16, line, 1);
-    p.store(SNR_WAIT_DMA, kEntryMaster, 0, 64, 64, 16, line, 1);
-    p.load(SNR_WAIT_DMA, kEntryIn, 0, 64, 64, 4, layout.infer_base, 1);
+    p.store(kWaitDma, kEntryMaster, 0, 64, 64, 16, line, 1);
+    p.load(kWaitDma, kEntryIn, 0, 64, 64, 4, layout.infer_base, 1);
     p.commit();
     jobs.push_back({"step ending in error", SNR_CLASS_TRAIN, p, SNR_OUTCOME_ERROR, false});
   }
@@ -559,7 +559,7 @@ SNR_TEST(review_status_before_head, kGroupSmall, 8000000) {
     Program p;
     p.load(0, kEntryIn, 0x10000, 2048, 2048, 8, line, 32);
     p.load(0, kEntryIn, 0x20000, 2048, 2048, 32, line + 256, 32);
-    p.store(SNR_WAIT_DMA, kEntryMaster, 0, 64, 64, 16, line, 1);
+    p.store(kWaitDma, kEntryMaster, 0, 64, 64, 16, line, 1);
     GemmArgs g;
     g.mode = SNR_GEMM_ABT;
     g.m = 8;
@@ -571,15 +571,15 @@ SNR_TEST(review_status_before_head, kGroupSmall, 8000000) {
     g.a = ref(line, 32, SNR_FMT_INT16);
     g.b = ref(line + 256, 32, SNR_FMT_INT16);
     g.c = ref(line + 1280, 1, SNR_FMT_INT16);
-    p.gemm(SNR_WAIT_DMA, g);
-    p.store(SNR_WAIT_GEMM, kEntryMaster, 0, 64, 64, 8, line + 1280, 1);
+    p.gemm(kWaitDma, g);
+    p.store(kWaitGemm, kEntryMaster, 0, 64, 64, 8, line + 1280, 1);
     p.commit();
     jobs.push_back({"aborted step", SNR_CLASS_TRAIN, p, SNR_OUTCOME_ABORTED, true});
   }
   {
     Program p;
     p.load(0, kEntryWork, 0, 64, 64, 16, layout.infer_data, 1);
-    p.store(SNR_WAIT_DMA, kEntryOut, 0x1000, 64, 64, 16, layout.infer_data, 1);
+    p.store(kWaitDma, kEntryOut, 0x1000, 64, 64, 16, layout.infer_data, 1);
     p.end();
     jobs.push_back({"inference job", SNR_CLASS_INFER, p, SNR_OUTCOME_DONE, false});
   }
@@ -592,7 +592,7 @@ SNR_TEST(review_status_before_head, kGroupSmall, 8000000) {
   {
     Program p;
     p.load(0, kEntryIn, 0, 64, 64, 16, line, 1);
-    p.store(SNR_WAIT_DMA, kEntryOut, 0x2000, 64, 64, 16, line, 1);
+    p.store(kWaitDma, kEntryOut, 0x2000, 64, 64, 16, line, 1);
     p.end();
     jobs.push_back({"step ending at END", SNR_CLASS_TRAIN, p, SNR_OUTCOME_DONE, false});
   }

@@ -171,12 +171,12 @@ Program StatsTest::infer_copy(uint64_t slot_offset, bool slow) {
   scale.r[0] = ref(in, 4, SNR_FMT_INT16);
   scale.r[3] = ref(out, 4, SNR_FMT_INT16);
   scale.c0 = static_cast<int32_t>(q16(0.5));
-  p.vec(SNR_WAIT_DMA, scale);
+  p.vec(kWaitDma, scale);
   DmaArgs store = load;
   store.store = true;
   store.entry = kEntryOut;
   store.spad_line = out;
-  p.dma(SNR_WAIT_VEC, store);
+  p.dma(kWaitVec, store);
   p.end();
   return p;
 }
@@ -200,7 +200,7 @@ Program StatsTest::infer_no_burst() {
   g.c = ref(layout_.infer_data + 64, 1, SNR_FMT_INT16);
   p.gemm(0, g);
   p.loop(1, 2, 3);
-  p.load(SNR_WAIT_GEMM, kEntryIn, kInferData, 64, 64, 1, layout_.train_data, 1);
+  p.load(kWaitGemm, kEntryIn, kInferData, 64, 64, 1, layout_.train_data, 1);
   p.end();
   gemms_.push_back({g.m, g.n, g.k});
   return p;
@@ -234,10 +234,10 @@ Program StatsTest::train_loop_gemm() {
   g.a = ref(la, k_lines, SNR_FMT_INT16);
   g.b = ref(lb, k_lines, SNR_FMT_INT16);
   g.c = ref(lc, out_lines, SNR_FMT_INT16);
-  p.gemm(SNR_WAIT_DMA, g);
+  p.gemm(kWaitDma, g);
   p.load(0, kEntryIn, kSlowData, 1024, 1024, 8, lx, 16);
   p.loop(0, 2, 3);
-  p.store(SNR_WAIT_GEMM, kEntryOut, kTrainData, n * 2, n * 2, m, lc, out_lines);
+  p.store(kWaitGemm, kEntryOut, kTrainData, n * 2, n * 2, m, lc, out_lines);
   p.end();
   for (unsigned pass = 0; pass < 3; ++pass) gemms_.push_back({m, n, k});
   return p;
@@ -287,15 +287,18 @@ Program StatsTest::train_all_units() {
   g.a = ref(la, 0, SNR_FMT_INT16);
   g.b = ref(lb, 0, SNR_FMT_INT16);
   g.c = ref(lc, out_lines, SNR_FMT_INT16);
-  p.gemm(SNR_WAIT_DMA, g);
+  p.gemm(kWaitDma, g);
   OptArgs acc;
   acc.fn = SNR_OPT_ACC;
   acc.count = count;
   acc.r[0] = ref(grad, 1, SNR_FMT_INT32, 16);
   acc.r[1] = ref(accum, 1, SNR_FMT_INT32, 16);
-  p.opt(SNR_WAIT_DMA, acc);
+  p.opt(kWaitDma, acc);
+  // The store of x and y waits only for the loads, so the load behind it
+  // runs on the other engine at the same time.
+  p.store(kWaitLoad, kEntryOut, kBusyData + 0x8000, cols * 2, cols * 2, 2 * rows, x, vec_lines);
   p.load(0, kEntryIn, extra_src, 256, 256, 64, extra, 4);
-  p.store(SNR_WAIT_DMA, kEntryOut, kBusyData + 0x4000, 256, 256, 64, extra, 4);
+  p.store(kWaitLoad, kEntryOut, kBusyData + 0x4000, 256, 256, 64, extra, 4);
   VecArgs add;
   add.fn = SNR_VEC_ADD;
   add.rows = 1;
@@ -303,13 +306,13 @@ Program StatsTest::train_all_units() {
   add.r[0] = ref(x, vec_lines, SNR_FMT_INT16);
   add.r[1] = ref(y, vec_lines, SNR_FMT_INT16);
   add.r[3] = ref(small_sum, 1, SNR_FMT_INT16);
-  const unsigned body = p.vec(SNR_WAIT_DMA, add);
+  const unsigned body = p.vec(kWaitDma, add);
   p.loop(1, static_cast<uint16_t>(body), 120);
   add.rows = rows;
   add.cols = cols;
   add.r[3] = ref(sum, vec_lines, SNR_FMT_INT16);
-  p.vec(SNR_WAIT_VEC, add);
-  p.store(SNR_WAIT_VEC, kEntryOut, kBusyData, cols * 2, cols * 2, rows, sum, vec_lines);
+  p.vec(kWaitVec, add);
+  p.store(kWaitVec, kEntryOut, kBusyData, cols * 2, cols * 2, rows, sum, vec_lines);
   p.end();
   gemms_.push_back({m, n, k});
   return p;
@@ -329,8 +332,8 @@ Program StatsTest::train_discard() {
   scale.r[0] = ref(in, 1, SNR_FMT_INT16);
   scale.r[3] = ref(out, 1, SNR_FMT_INT16);
   scale.c0 = static_cast<int32_t>(q16(4.0));
-  p.vec(SNR_WAIT_DMA, scale, SNR_OPF_GRAD);
-  p.store(SNR_WAIT_VEC, kEntryOut, kDiscardData, 64, 64, 16, out, 1);
+  p.vec(kWaitDma, scale, SNR_OPF_GRAD);
+  p.store(kWaitVec, kEntryOut, kDiscardData, 64, 64, 16, out, 1);
   p.loop(1, 4, 3);
   p.commit();
   return p;
@@ -343,7 +346,7 @@ Program StatsTest::train_abort() {
   h_.mem_load(kScratch0 + kAbortData, random_bytes(h_.rng, 256));
   Program p;
   p.load(0, kEntryIn, kAbortData, 256, 256, 1, line, 4);
-  p.store(SNR_WAIT_DMA, kEntryOut, kAbortData, 256, 256, 1, line, 4);
+  p.store(kWaitDma, kEntryOut, kAbortData, 256, 256, 1, line, 4);
   GemmArgs g;
   g.m = 1;
   g.n = 1;
@@ -351,7 +354,7 @@ Program StatsTest::train_abort() {
   g.a = ref(line, 1, SNR_FMT_INT16);
   g.b = ref(line, 1, SNR_FMT_INT16);
   g.c = ref(line + 8, 1, SNR_FMT_INT16);
-  p.gemm(SNR_WAIT_DMA, g);
+  p.gemm(kWaitDma, g);
   p.commit();
   return p;
 }
@@ -504,10 +507,15 @@ void StatsTest::run() {
   check_context("after the preempted job");
 
   // EVERY UNIT AT ONCE
+  const uint64_t all_start = h_.env.cycle();
   const uint64_t t5 = submit(SNR_CLASS_TRAIN, train_all_units());
   wait_all(1000000);
   h_.model.run_all();
   h_.expect_status(t5, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "job with every unit busy");
+  const uint64_t engines_together = probe_.together(SNR_STAT_BUSY(SNR_CLASS_TRAIN, SNR_UNIT_LOAD),
+                                                    SNR_STAT_BUSY(SNR_CLASS_TRAIN, SNR_UNIT_STORE), all_start,
+                                                    h_.env.cycle() - 1);
+  h_.expect(engines_together > 0, "the monitor saw no cycle with a training load and a training store both held");
   check_context("after the job with every unit busy");
 
   // A DISCARDED STEP AND AN ABORTED ONE

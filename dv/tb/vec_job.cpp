@@ -73,7 +73,7 @@ unsigned VecJob::table_load(uint32_t line, unsigned id, uint8_t wait) { return p
 void VecJob::flush() {
   for (const auto& out : pending_) {
     const uint32_t bytes = out.ref.pitch * SNR_LINE_BYTES;
-    program.store(SNR_WAIT_VEC, kEntryOut, out.offset, bytes, bytes, static_cast<uint16_t>(out.rows), out.ref.line,
+    program.store(kWaitVec, kEntryOut, out.offset, bytes, bytes, static_cast<uint16_t>(out.rows), out.ref.line,
                   out.ref.pitch);
   }
   pending_.clear();

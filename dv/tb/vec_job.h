@@ -16,8 +16,8 @@ class VecJob {
   uint32_t image(const std::vector<uint8_t>& bytes);  // a table image in scratchpad, returns its line
 
   void tables();  // every standard table image, loaded into this class's banks
-  unsigned op(VecArgs args, uint8_t flags = 0, uint8_t wait = SNR_WAIT_ALL);
-  unsigned table_load(uint32_t line, unsigned id, uint8_t wait = SNR_WAIT_DMA);
+  unsigned op(VecArgs args, uint8_t flags = 0, uint8_t wait = kWaitAll);
+  unsigned table_load(uint32_t line, unsigned id, uint8_t wait = kWaitDma);
   void flush();  // stores of the outputs made since the last op
 
   // Posts the job and rings the doorbell; run() also waits and runs the model.

@@ -88,7 +88,7 @@ StepPlan build_step(const Harness& h, const Layout& layout, const StepOptions& o
 
   // TABLES AND INPUTS
   load_tables_op(p, layout, layout.table_lines[0]);
-  for (unsigned id = 0; id < SNR_NUM_TABLES; ++id) p.table_load(id == 0 ? SNR_WAIT_DMA : 0, layout.table_lines[id], id);
+  for (unsigned id = 0; id < SNR_NUM_TABLES; ++id) p.table_load(id == 0 ? kWaitDma : 0, layout.table_lines[id], id);
   p.load(0, kEntryIn, kOffX, row, row, t, x, lines16);
   p.load(0, kEntryIn, kOffTarget, row, row, t, target, lines16);
   p.load(0, kEntryIn, kOffGamma, row, row, 1, gamma, lines16);
@@ -109,7 +109,7 @@ StepPlan build_step(const Harness& h, const Layout& layout, const StepOptions& o
   fwd.a = ref(x, lines16, SNR_FMT_INT16);
   fwd.b = ref(work, lines16, SNR_FMT_INT16);
   fwd.c = ref(y, lines16, SNR_FMT_INT16);
-  p.gemm(SNR_WAIT_DMA, fwd, SNR_OPF_GRAD);
+  p.gemm(kWaitDma, fwd, SNR_OPF_GRAD);
   plan.tiles += tiles(t, d);
 
   VecArgs ln;
@@ -124,7 +124,7 @@ StepPlan build_step(const Harness& h, const Layout& layout, const StepOptions& o
   ln.r[5] = ref(rstd, 1, SNR_FMT_INT32, 16);
   ln.c0 = 66;
   ln.c1 = static_cast<int32_t>((uint64_t{1} << 31) / d);
-  p.vec(SNR_WAIT_GEMM | SNR_WAIT_VEC, ln, SNR_OPF_GRAD);
+  p.vec(kWaitGemm | kWaitVec, ln, SNR_OPF_GRAD);
 
   VecArgs mse;
   mse.fn = SNR_VEC_MSE;
@@ -134,7 +134,7 @@ StepPlan build_step(const Harness& h, const Layout& layout, const StepOptions& o
   mse.r[1] = ref(target, lines16, SNR_FMT_INT16, 8);
   mse.r[3] = ref(grad_y, lines16, SNR_FMT_INT16, 16);
   mse.c0 = static_cast<int32_t>(q16(2.0 / (o.t * o.d)));
-  p.vec(SNR_WAIT_VEC, mse, SNR_OPF_GRAD);
+  p.vec(kWaitVec, mse, SNR_OPF_GRAD);
 
   // WEIGHT GRADIENT
   GemmArgs wgrad;
@@ -148,7 +148,7 @@ StepPlan build_step(const Harness& h, const Layout& layout, const StepOptions& o
   wgrad.a = ref(x, lines16, SNR_FMT_INT16);
   wgrad.b = ref(grad_y, lines16, SNR_FMT_INT16);
   wgrad.c = ref(grad_w, lines32, SNR_FMT_INT32);
-  p.gemm(SNR_WAIT_VEC, wgrad, SNR_OPF_GRAD);
+  p.gemm(kWaitVec, wgrad, SNR_OPF_GRAD);
   plan.tiles += tiles(d, d);
 
   // LONG GEMM, a preemption and abort target
@@ -173,10 +173,10 @@ StepPlan build_step(const Harness& h, const Layout& layout, const StepOptions& o
     big.a = ref(la, k_lines, SNR_FMT_INT16);
     big.b = ref(lb, k_lines, SNR_FMT_INT16);
     big.c = ref(lc, out_lines, SNR_FMT_INT16);
-    plan.long_gemm_op = p.gemm(SNR_WAIT_DMA, big);
+    plan.long_gemm_op = p.gemm(kWaitDma, big);
     plan.long_gemm_tiles = o.long_gemm_tiles;
     plan.tiles += o.long_gemm_tiles;
-    p.store(SNR_WAIT_GEMM, kEntryOut, 0x20000, n * 2, n * 2, static_cast<uint16_t>(array), lc, out_lines);
+    p.store(kWaitGemm, kEntryOut, 0x20000, n * 2, n * 2, static_cast<uint16_t>(array), lc, out_lines);
   }
 
   // OPTIMIZER
@@ -185,7 +185,7 @@ StepPlan build_step(const Harness& h, const Layout& layout, const StepOptions& o
   acc.count = count;
   acc.r[0] = ref(grad_w, 0, SNR_FMT_INT32, 16);
   acc.r[1] = ref(accum, 0, SNR_FMT_INT32, 16);
-  p.opt(SNR_WAIT_GEMM, acc, SNR_OPF_FIRST);
+  p.opt(kWaitGemm, acc, SNR_OPF_FIRST);
 
   OptArgs update;
   update.fn = SNR_OPT_UPDATE;
@@ -196,10 +196,10 @@ StepPlan build_step(const Harness& h, const Layout& layout, const StepOptions& o
   update.r[3] = ref(master, 0, SNR_FMT_INT32, 16);
   update.r[4] = ref(momentum, 0, SNR_FMT_INT32, 16);
   update.r[5] = ref(work_new, 0, SNR_FMT_INT16, 12);
-  p.opt(SNR_WAIT_OPT, update);
+  p.opt(kWaitOpt, update);
 
   // WRITE-BACK AND COMMIT
-  p.store(SNR_WAIT_OPT, kEntryMaster, 0, count * 4, count * 4, 1, master, 1);
+  p.store(kWaitOpt, kEntryMaster, 0, count * 4, count * 4, 1, master, 1);
   p.store(0, kEntryMomentum, 0, count * 4, count * 4, 1, momentum, 1);
   p.store(0, kEntryWork, 0, row, row, d, work_new, lines16);
   p.store(0, kEntryOut, kOffNorm, row, row, t, norm, lines16);
@@ -231,7 +231,7 @@ Program build_infer(const Harness&, const Layout& layout, const StepOptions& o) 
   g.a = ref(x, lines16, SNR_FMT_INT16);
   g.b = ref(work, lines16, SNR_FMT_INT16);
   g.c = ref(y, lines16, SNR_FMT_INT16);
-  p.gemm(SNR_WAIT_DMA, g);
+  p.gemm(kWaitDma, g);
   DmaArgs out;
   out.store = true;
   out.entry = kEntryOut;
@@ -243,7 +243,7 @@ Program build_infer(const Harness&, const Layout& layout, const StepOptions& o) 
   out.rows = t;
   out.spad_line = y;
   out.spad_pitch = lines16;
-  p.dma(SNR_WAIT_GEMM, out);
+  p.dma(kWaitGemm, out);
   p.end();
   return p;
 }
