@@ -76,7 +76,14 @@ enum Opcode : uint8_t {
   OPC_OPT = 0x40
 };
 
-enum WaitBit : uint8_t { WAIT_DMA = 1, WAIT_GEMM = 2, WAIT_VEC = 4, WAIT_OPT = 8 };
+enum WaitBit : uint8_t {
+  WAIT_LOAD = 1,
+  WAIT_GEMM = 2,
+  WAIT_VEC = 4,
+  WAIT_OPT = 8,
+  WAIT_STORE = 16,
+  WAIT_DMA = WAIT_LOAD | WAIT_STORE  // both DMA engines
+};
 
 enum OpFlag : uint8_t {
   FLAG_GRAD = 1 << 0,

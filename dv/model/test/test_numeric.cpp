@@ -213,7 +213,7 @@ void test_encodings() {
   // op line byte positions
   GemmOp g;
   g.hdr.subop = GEMM_ABT;
-  g.hdr.wait_mask = WAIT_DMA;
+  g.hdr.wait_mask = WAIT_LOAD;
   g.m = 0x0102;
   g.k = 0x0506;
   g.m0 = -2;
