@@ -99,11 +99,15 @@ module snr_stats_mon
 endmodule
 
 bind snr_npu_top snr_stats_mon u_snr_stats_mon (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .unit_op_valid ({cp_st_op_valid, cp_opt_op_valid, cp_vec_op_valid, cp_gemm_op_valid, cp_ld_op_valid}),
-    .unit_op_ready ({st_cp_op_ready, opt_cp_op_ready, vec_cp_op_ready, gemm_cp_op_ready, ld_cp_op_ready}),
-    .unit_op_class ({cp_st_op.cls, cp_opt_op.cls, cp_vec_op.cls, cp_gemm_op.cls, cp_ld_op.cls}),
+    .clk(clk),
+    .rst_n(rst_n),
+    .unit_op_valid({
+      cp_st_op_valid, cp_opt_op_valid, cp_vec_op_valid, cp_gemm_op_valid, cp_ld_op_valid
+    }),
+    .unit_op_ready({
+      st_cp_op_ready, opt_cp_op_ready, vec_cp_op_ready, gemm_cp_op_ready, ld_cp_op_ready
+    }),
+    .unit_op_class({cp_st_op.cls, cp_opt_op.cls, cp_vec_op.cls, cp_gemm_op.cls, cp_ld_op.cls}),
     .unit_rsp_valid(fence_cp_rsp_valid),
     .port_req_valid(port_spad_req_valid),
     .port_req_ready(spad_port_req_ready)

@@ -58,14 +58,16 @@ module snr_cover
     input logic                        tt_pin,
 
     // DMA
-    input logic                          dma_answer,
-    input rsp_status_e                   dma_answer_status,
-    input logic        [ROW_BYTES_W-1:0] dma_stop_offset,
-    input logic        [            1:0] dma_wr_class_err,
-    input logic                          dma_busy,
-    input logic                          dma_store,
-    input job_class_e                    dma_op_class,
-    input logic        [            1:0] dma_wr_err,
+    input logic dma_answer,
+    input rsp_status_e dma_answer_status,
+    input logic [ROW_BYTES_W-1:0] dma_stop_offset,
+    input logic [1:0] dma_wr_err,
+    input logic [1:0] engine_op_valid,  // bit 0 load engine, bit 1 store engine
+    input logic [1:0] engine_op_ready,
+    input logic [1:0] engine_op_class,
+    input logic [1:0] engine_rsp_valid,
+    input rsp_status_e load_rsp_status,
+    input rsp_status_e store_rsp_status,
 
     // GEMM
     input logic       gemm_op_valid,
@@ -188,10 +190,99 @@ module snr_cover
   c_step_uncommitted_write_error :
   cover property (job_uncommitted[CLS_TRAIN] && dma_wr_err[CLS_TRAIN]);
 
-  // A write error response of a class whose DMA op has already answered.
+  // DMA ENGINE OCCUPANCY
+  // Each engine answers in op order, so the class of an answer is the class
+  // at the head of its queue. A stopped training answer counts towards the
+  // records of the training context until a training op is taken again.
+  localparam int unsigned ENGINE_LD = 0;
+  localparam int unsigned ENGINE_ST = 1;
+
+  logic [1:0] engine_two_held;
+  logic [1:0] engine_held_train;
+  logic [1:0] engine_held_infer;
+  logic [1:0] engine_infer_behind_train;
+  logic [1:0] engine_two_stopped;
+
+  for (genvar e = 0; e < 2; e++) begin : g_engine
+    logic [1:0] class_q;
+    logic [1:0] count_q;
+    logic [1:0] stopped_q;
+    logic take, answer, stopped_train;
+    rsp_status_e status;
+
+    assign status = (e == ENGINE_LD) ? load_rsp_status : store_rsp_status;
+    assign take = engine_op_valid[e] && engine_op_ready[e];
+    assign answer = engine_rsp_valid[e] && (count_q != '0);
+    assign stopped_train = answer && (status == RSP_STOPPED) && (class_q[0] == CLS_TRAIN);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        class_q   <= '0;
+        count_q   <= '0;
+        stopped_q <= '0;
+      end else begin
+        logic [1:0] queue;
+        logic [1:0] count;
+        queue = class_q;
+        count = count_q;
+        if (answer) begin
+          queue = {1'b0, queue[1]};
+          count = count - 1'b1;
+        end
+        if (take && (count < 2'd2)) begin
+          queue[count[0]] = engine_op_class[e];
+          count = count + 1'b1;
+        end
+        class_q <= queue;
+        count_q <= count;
+        if (take && (engine_op_class[e] == CLS_TRAIN)) begin
+          stopped_q <= '0;
+        end else if (stopped_train && (stopped_q != 2'd3)) begin
+          stopped_q <= stopped_q + 1'b1;
+        end
+      end
+    end
+
+    assign engine_two_held[e] = count_q == 2'd2;
+    assign engine_held_train[e] = ((count_q != '0) && (class_q[0] == CLS_TRAIN)) ||
+        ((count_q == 2'd2) && (class_q[1] == CLS_TRAIN));
+    assign engine_held_infer[e] = ((count_q != '0) && (class_q[0] == CLS_INFER)) ||
+        ((count_q == 2'd2) && (class_q[1] == CLS_INFER));
+    assign engine_infer_behind_train[e] = take && (engine_op_class[e] == CLS_INFER) &&
+        engine_held_train[e];
+    assign engine_two_stopped[e] = stopped_q == 2'd2;
+  end
+
+  c_load_holds_two :
+  cover property (engine_two_held[ENGINE_LD]);
+  c_store_holds_two :
+  cover property (engine_two_held[ENGINE_ST]);
+  c_load_infer_behind_train :
+  cover property (engine_infer_behind_train[ENGINE_LD]);
+  c_store_infer_behind_train :
+  cover property (engine_infer_behind_train[ENGINE_ST]);
+  c_load_two_stopped :
+  cover property (engine_two_stopped[ENGINE_LD]);
+  c_store_two_stopped :
+  cover property (engine_two_stopped[ENGINE_ST]);
+
+  // A write error response of a class whose stores have all answered.
+  logic [1:0] wr_err_q;
+  logic [1:0] wr_err_rise;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_err_q <= '0;
+    end else begin
+      wr_err_q <= dma_wr_err;
+    end
+  end
+
+  assign wr_err_rise = dma_wr_err & ~wr_err_q;
+
   c_late_write_error :
-  cover property ((dma_wr_class_err[CLS_TRAIN] && !(dma_busy && (dma_op_class == CLS_TRAIN))) ||
-                  (dma_wr_class_err[CLS_INFER] && !(dma_busy && (dma_op_class == CLS_INFER))));
+  cover property ((wr_err_rise[CLS_TRAIN] && !engine_held_train[ENGINE_ST]) ||
+                  (wr_err_rise[CLS_INFER] && !engine_held_infer[ENGINE_ST]));
 
   // COMMIT, ABORT AND PREEMPTION
   logic pin_read;
@@ -220,7 +311,7 @@ module snr_cover
   cover property (infer_ring_write[3] && (gemm_slot_state == SLOT_RUN) &&
                   (gemm_slot_class == CLS_TRAIN));
   c_doorbell_during_write_back :
-  cover property (infer_ring_write[3] && dma_busy && dma_store && (dma_op_class == CLS_TRAIN));
+  cover property (infer_ring_write[3] && engine_held_train[ENGINE_ST]);
   c_doorbell_in_commit_drain :
   cover property (infer_ring_write[3] && train_commit_busy);
   c_doorbell_after_flip :
@@ -229,9 +320,12 @@ module snr_cover
   c_ring_wrap_preempted :
   cover property (infer_advance && (((infer_head ^ infer_head_next) & infer_slots) != '0) &&
                   train_preempted);
-  c_infer_waits_past_parked_dma :
-  cover property (seq_fire && (seq_class == CLS_INFER) && seq_wait_mask[UNIT_DMA] &&
-                  seq_parked[UNIT_DMA]);
+  c_infer_waits_past_parked_load :
+  cover property (seq_fire && (seq_class == CLS_INFER) && seq_wait_mask[UNIT_LD] &&
+                  seq_parked[UNIT_LD]);
+  c_infer_waits_past_parked_store :
+  cover property (seq_fire && (seq_class == CLS_INFER) && seq_wait_mask[UNIT_ST] &&
+                  seq_parked[UNIT_ST]);
 
   // DMA
   c_dma_stop_in_row :
@@ -408,18 +502,26 @@ module snr_cover
     return unit_busy[first] && unit_busy[second];
   endfunction
 
-  c_busy_dma_gemm :
-  cover property (both_busy(UNIT_DMA, UNIT_GEMM));
-  c_busy_dma_vec :
-  cover property (both_busy(UNIT_DMA, UNIT_VEC));
-  c_busy_dma_opt :
-  cover property (both_busy(UNIT_DMA, UNIT_OPT));
+  c_busy_ld_gemm :
+  cover property (both_busy(UNIT_LD, UNIT_GEMM));
+  c_busy_ld_vec :
+  cover property (both_busy(UNIT_LD, UNIT_VEC));
+  c_busy_ld_opt :
+  cover property (both_busy(UNIT_LD, UNIT_OPT));
+  c_busy_ld_st :
+  cover property (both_busy(UNIT_LD, UNIT_ST));
   c_busy_gemm_vec :
   cover property (both_busy(UNIT_GEMM, UNIT_VEC));
   c_busy_gemm_opt :
   cover property (both_busy(UNIT_GEMM, UNIT_OPT));
+  c_busy_gemm_st :
+  cover property (both_busy(UNIT_GEMM, UNIT_ST));
   c_busy_vec_opt :
   cover property (both_busy(UNIT_VEC, UNIT_OPT));
+  c_busy_vec_st :
+  cover property (both_busy(UNIT_VEC, UNIT_ST));
+  c_busy_opt_st :
+  cover property (both_busy(UNIT_OPT, UNIT_ST));
 
   // Fields the cover points do not look at.
   logic unused_cover;
@@ -427,7 +529,7 @@ module snr_cover
                           seq_parked[3], seq_parked[1], gemm_op.rsvd, gemm_op.rsvd14, gemm_op.m,
                           gemm_op.n, gemm_op.m0, gemm_op.out_fmt, gemm_op.out_shift, gemm_op.a,
                           gemm_op.b, gemm_op.c, gemm_rsp, vec_rsp, norm_result.sum_a,
-                          norm_result.sum_b, dma_wr_err[CLS_INFER]};
+                          norm_result.sum_b};
 
 endmodule
 
@@ -479,11 +581,13 @@ bind snr_npu_top snr_cover #(
     .dma_answer       (u_dma.u_op.answer),
     .dma_answer_status(u_dma.u_op.answer_status),
     .dma_stop_offset  (u_dma.u_op.agen_pos_offset),
-    .dma_wr_class_err (u_dma.wr_class_err),
-    .dma_busy         (dma_cp_busy),
-    .dma_store        (u_dma.u_op.store_q),
-    .dma_op_class     (u_dma.u_op.cls_q),
     .dma_wr_err       (dma_cp_wr_err),
+    .engine_op_valid  ({cp_st_op_valid, cp_ld_op_valid}),
+    .engine_op_ready  ({st_cp_op_ready, ld_cp_op_ready}),
+    .engine_op_class  ({cp_st_op.cls, cp_ld_op.cls}),
+    .engine_rsp_valid ({st_cp_rsp_valid, ld_cp_rsp_valid}),
+    .load_rsp_status  (ld_cp_rsp.status),
+    .store_rsp_status (st_cp_rsp.status),
     .gemm_op_valid    (cp_gemm_op_valid),
     .gemm_op_ready    (gemm_cp_op_ready),
     .gemm_op          (cp_gemm_op.op.body),
@@ -509,5 +613,5 @@ bind snr_npu_top snr_cover #(
     .vec_loss_sat     (vec_cp_loss_sat),
     .spad_head_valid  (u_spad.head_valid),
     .spad_head_bank   (u_spad.head_bank),
-    .unit_busy        ({opt_cp_busy, vec_cp_busy, gemm_cp_busy, dma_cp_busy})
+    .unit_busy        ({st_cp_busy, opt_cp_busy, vec_cp_busy, gemm_cp_busy, ld_cp_busy})
 );
