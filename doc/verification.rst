@@ -274,7 +274,8 @@ Test plan
    * - ``review_dma_reload``
      - small
      - Each class stores a chunk to a scratch entry and reloads it with the
-       DMA wait bit while the write responses are held 3,000 cycles, then
+       wait bits of both DMA engines while the write responses are held
+       3,000 cycles, then
        adds a second chunk and stores the sum. No reload burst may be sent
        while a write burst is unanswered, and the sum must match the model.
      - read behind a held write
@@ -413,7 +414,8 @@ Test plan
      - small
      - Jobs of both classes with GEMM, vector, optimizer, loads and stores
        under random latency and backpressure: two preemptions of a looping
-       GEMM with a slow load beside it, every unit busy at once, a commit,
+       GEMM with a slow load beside it, every unit busy at once with a
+       load running beside a store, a commit,
        a discard, an abort with a store response held, an inference error
        inside a loop body and a failed descriptor fetch. Every counter,
        ``INFER_LATENCY_MAX``, the context registers and ``VERSION`` against
@@ -422,7 +424,8 @@ Test plan
        eligible cycle and its first data burst, two inference jobs queued
        on one doorbell, a training job that starts under an inference job
        (no preemption), and the unlisted statistics offsets.
-     - clear while frozen, inference job with no data burst, queued
+     - both DMA engines held at once, clear while frozen, inference job
+       with no data burst, queued
        inference job, context registers while training is preempted,
        during a preload and after a COMMIT inside a loop
    * - ``stats_reset``
@@ -461,17 +464,34 @@ listed in ``dv/coverage/cover_points.txt`` under the random top-level test.
 * ``c_conflict_<port>_<port>``, one for each of the 45 pairs of scratchpad
   ports: the two ports' slice heads wait for the same bank in the same
   cycle.
-* ``c_busy_<unit>_<unit>``, one for each of the 6 pairs of DMA, GEMM,
-  vector unit and optimizer: both units are busy in the same cycle.
+* ``c_busy_<unit>_<unit>``, one for each of the 10 pairs of the five
+  execution units (``ld``, ``gemm``, ``vec``, ``opt``, ``st``): both units
+  are busy in the same cycle. ``c_busy_ld_st`` is the two DMA engines
+  running at once.
 
-A pair that no test reaches fails ``make coverage``. The directed tests
-alone reached 29 of the 51. With the random tests, 4 pairs were still
-missed (``arr_w``-``opt_r``, ``opt_r``-``cp_r``, ``dma_r``-``dma_w`` and
-``dma_w``-``cp_r``), and ``spad_port_contention`` was written for them.
-With it, ``make coverage`` hits all 51.
-``dma_r``-``dma_w`` needs a program preload during a store, because the DMA
-runs one op at a time and holds an op's answer until its writes have left
-their slice.
+The two DMA engines get points of their own. They are taken from the op
+handshakes and answers at the engines' op ports, where the cover module
+keeps the classes of the ops each engine holds:
+
+* ``c_load_holds_two``, ``c_store_holds_two``: the engine holds two ops.
+* ``c_load_infer_behind_train``, ``c_store_infer_behind_train``: the engine
+  takes an inference op while it still holds a training op, which is the
+  case of the design review where a stopped or fully issued training op is
+  ahead of the inference job's op.
+* ``c_load_two_stopped``, ``c_store_two_stopped``: two training ops of the
+  engine answer stopped with no training op taken in between, so the
+  training context records two stopped ops for that engine.
+* ``c_infer_waits_past_parked_load``, ``c_infer_waits_past_parked_store``:
+  an inference op whose wait mask names an engine issues while that engine
+  has a stopped training op recorded.
+
+A pair that no test reaches fails ``make coverage``. Before the DMA was
+split, the directed tests alone reached 29 of the 51 port and unit pairs.
+With the random tests, 4 port pairs were still missed (``arr_w``-``opt_r``,
+``opt_r``-``cp_r``, ``dma_r``-``dma_w`` and ``dma_w``-``cp_r``), and
+``spad_port_contention`` was written for them. With it, ``make coverage``
+hit all 51. ``make coverage`` has not been run with the five unit pairs
+and the engine points.
 
 Statistics and context registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -503,9 +523,11 @@ from the cycle in which ``RVALID`` or ``BVALID`` rises.
   in ``dv/tb`` that the top-level build binds into ``snr_npu_top``. It sees
   only the signals between the units: the scratchpad request valid and
   ready of every port, and the op handshake, the class and the answer after
-  the write fence of every unit. It keeps a queue of the classes of the ops
-  each unit holds and reports one event word a cycle through DPI. It never
-  reads a counter or any state inside a unit.
+  the write fence of every unit. The load and store engines are units 0
+  and 4, each with its own op port, and can hold two ops of either class.
+  The monitor keeps a queue of the classes of the ops each unit holds, up
+  to four, and reports one event word a cycle through DPI. It never reads a
+  counter or any state inside a unit.
 * ``INFER_LATENCY_MAX`` is the largest first-data latency of the
   inference jobs whose first data burst was counted. Each job of the test
   is rung on an idle inference class and reads its own address range, so
@@ -586,8 +608,11 @@ own addresses. For every op of the trace the generator walks back over the
 earlier ops and sets the bit of each unit that holds an op whose footprint
 meets its own (read after write, write after read or write after write),
 unless a wait of an op in between already ordered that unit. Ops of one
-unit run in order, so only the DMA needs its own bit, for a load of memory
-that an earlier store wrote. A static op gets the union over its iterations,
+unit take effect in op order, also on a DMA engine that holds two, so an op
+never needs the bit of its own unit. The load and store engines are two
+units, so a load of memory that an earlier store wrote, a store that reads
+lines a load wrote and a load into lines that a store still reads all need
+the other engine's bit. A static op gets the union over its iterations,
 and 10% of the ops get one more random bit and 3% the full mask. Every
 other pair of ops of different units may run concurrently.
 
