@@ -4,6 +4,8 @@
 #include <cstddef>
 #include <cstdint>
 #include <deque>
+#include <map>
+#include <stdexcept>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -496,6 +498,73 @@ struct RegResp {
   bool slverr = false;
 };
 
+// PROGRAM HAZARDS
+// Unit that runs an op line, by opcode and for a DMA op by subop (1 store,
+// any other value load). END, LOOP, COMMIT and unknown opcodes give kNumUnits.
+unsigned op_unit(const uint8_t* line);
+const char* unit_name(unsigned unit);
+
+struct Span {
+  uint64_t lo = 0;
+  uint64_t hi = 0;  // first line or byte past the span
+};
+
+// Scratchpad lines and memory bytes that one op reads and writes.
+struct Footprint {
+  std::vector<Span> spad_read;
+  std::vector<Span> spad_write;
+  std::vector<Span> mem_read;
+  std::vector<Span> mem_write;
+};
+
+// Two ops of one job that no unit or wait bit orders, on a common line or
+// byte that at least one of them writes. Index 0 is the earlier op.
+struct Hazard {
+  uint8_t cls = CLS_TRAIN;
+  std::array<uint32_t, 2> op{};    // program index
+  std::array<uint64_t, 2> seq{};   // position in the job's run, loops unrolled
+  std::array<uint8_t, 2> unit{};
+  std::array<bool, 2> writes{};
+  bool memory = false;  // a memory byte, else a scratchpad line
+  uint64_t where = 0;
+  std::string message() const;
+};
+
+struct ProgramHazard : std::runtime_error {
+  explicit ProgramHazard(const Hazard& found) : std::runtime_error(found.message()), hazard(found) {}
+  Hazard hazard;
+};
+
+// Takes the unit ops of one job in run order. An op is ordered after an
+// earlier one on its own unit, or after every op of unit u once some op from
+// the earlier one up to itself carries wait bit u, or after a COMMIT or END.
+// Each unit keeps the lines and bytes of its ops not yet ordered that way.
+class HazardCheck {
+ public:
+  // False on a conflict with an earlier op, the first one found in *found.
+  bool add(uint32_t op_index, uint64_t seq, unsigned unit, uint8_t wait_mask, const Footprint& footprint,
+           Hazard* found);
+  void barrier();  // COMMIT and END
+  size_t segments() const;
+
+ private:
+  struct Owner {
+    uint32_t op;
+    uint64_t seq;
+  };
+  struct Segment {
+    uint64_t hi;
+    Owner owner;
+  };
+  using SpanMap = std::map<uint64_t, Segment>;  // disjoint, keyed by lo
+  enum Access { kSpadRead, kSpadWrite, kMemRead, kMemWrite, kAccesses };
+
+  static bool overlap(const SpanMap& map, const Span& span, uint64_t* where, Owner* owner);
+  static void insert(SpanMap& map, const Span& span, const Owner& owner);
+
+  std::array<std::array<SpanMap, kAccesses>, kNumUnits> open_;
+};
+
 // MODEL
 class Model {
  public:
@@ -526,6 +595,9 @@ class Model {
     return exec_op(line.data(), cls, win_base, win_limit, options);
   }
   uint32_t op_units(const uint8_t* line) const;
+  // Lines and bytes of a unit op line with its arguments applied, memory
+  // addresses resolved as the op would resolve them now.
+  Footprint op_footprint(const uint8_t* line, Class cls) const;
 
   // Memory and error injection. The next read or write burst of the given
   // direction whose beats touch [addr, addr + len) answers with an error and
@@ -571,6 +643,9 @@ class Model {
   void request_abort(AbortTiming timing, uint32_t ops_before = 0);
   std::vector<JobRecord> completed;
   uint64_t op_limit = 100000000;  // ops per job before the model throws
+  // run_job throws ProgramHazard at the first program hazard of a job. The
+  // model's own self-test sets this log to collect them and run on instead.
+  std::vector<Hazard>* hazard_log = nullptr;
 
   void reset();
 

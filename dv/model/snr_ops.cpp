@@ -61,6 +61,26 @@ uint32_t Model::op_units(const uint8_t* line) const {
   }
 }
 
+unsigned op_unit(const uint8_t* line) {
+  switch (line[0]) {
+    case OPC_DMA:
+      return line[3] == DMA_STORE ? UNIT_STORE : UNIT_LOAD;
+    case OPC_GEMM:
+      return UNIT_GEMM;
+    case OPC_VEC:
+      return UNIT_VEC;
+    case OPC_OPT:
+      return UNIT_OPT;
+    default:
+      return kNumUnits;
+  }
+}
+
+const char* unit_name(unsigned unit) {
+  static const char* const names[kNumUnits] = {"DMA load", "GEMM", "vector", "optimizer", "DMA store"};
+  return unit < kNumUnits ? names[unit] : "no unit";
+}
+
 OpResult Model::exec_op(const uint8_t* line, Class cls, uint32_t win_base, uint32_t win_limit,
                         const OpOptions& options) {
   switch (line[0]) {
@@ -279,6 +299,102 @@ std::vector<unsigned> vec_tables(unsigned fn) {
 }
 
 }  // namespace
+
+// FOOTPRINTS
+namespace {
+
+// Rows that touch or overlap are one span.
+void add_rows(std::vector<Span>& spans, uint64_t first, uint64_t rows, uint64_t pitch, uint64_t length) {
+  if (rows == 0 || length == 0) return;
+  if (rows == 1 || pitch <= length) {
+    spans.push_back({first, first + (rows - 1) * pitch + length});
+    return;
+  }
+  for (uint64_t r = 0; r < rows; r++) spans.push_back({first + r * pitch, first + r * pitch + length});
+}
+
+}  // namespace
+
+Footprint Model::op_footprint(const uint8_t* line, Class cls) const {
+  Footprint f;
+  switch (line[0]) {
+    case OPC_DMA: {
+      DmaOp op = decode_dma(line);
+      bool store = op.hdr.subop == DMA_STORE;
+      add_rows(store ? f.spad_read : f.spad_write, op.spad_line, op.rows, op.spad_pitch,
+               ceil_div(op.row_bytes, kLineBytes));
+
+      // resolution as in exec_dma, nothing when the entry cannot resolve
+      uint64_t addr = op.mem_offset;
+      if (op.mflags & DMA_MF_ENTRY) {
+        if (op.entry >= kTensorEntries) break;
+        const TtEntry& e = tt[op.entry];
+        if (e.kind != TT_KIND_SCRATCH && e.kind != TT_KIND_VERSIONED) break;
+        unsigned region = 0;
+        if (e.kind == TT_KIND_VERSIONED) {
+          if (store)
+            region = e.committed ? 0 : 1;
+          else
+            region = cls == CLS_TRAIN ? unsigned(e.committed) : unsigned((pin >> op.entry) & 1);
+        }
+        addr = e.base[region] + op.mem_offset;
+      }
+      add_rows(store ? f.mem_write : f.mem_read, addr & kAxiAddrMask, op.rows, op.mem_pitch, op.row_bytes);
+      break;
+    }
+
+    case OPC_GEMM: {
+      GemmOp op = decode_gemm(line);
+      uint32_t a_rows = op.hdr.subop == GEMM_ATB ? op.k : op.m;
+      uint32_t a_cols = op.hdr.subop == GEMM_ATB ? op.m : op.k;
+      uint32_t b_rows = op.hdr.subop == GEMM_ABT ? op.n : op.k;
+      uint32_t b_cols = op.hdr.subop == GEMM_ABT ? op.k : op.n;
+      add_rows(f.spad_read, op.a.line, a_rows, op.a.pitch, row_lines(a_cols, op.a.fmt));
+      add_rows(f.spad_read, op.b.line, b_rows, op.b.pitch, row_lines(b_cols, op.b.fmt));
+      add_rows(f.spad_write, op.c.line, op.m, op.c.pitch, row_lines(op.n, op.c.fmt));
+      break;
+    }
+
+    case OPC_VEC: {
+      VecOp op = decode_vec(line);
+      const unsigned fn = op.hdr.subop;
+      if (fn == VEC_TLOAD) {
+        uint64_t lines = 1;
+        if (op.r[0].line < build.lines() && op.c0 >= 0 && op.c0 < int32_t(kNumTables))
+          lines += ceil_div(spad[uint64_t(op.r[0].line) * kLineBytes + 5], table_entries_per_line(unsigned(op.c0)));
+        add_rows(f.spad_read, op.r[0].line, 1, 0, lines);
+        break;
+      }
+      for (Use u : vec_uses(fn)) {
+        if ((u.ref == 1 && (op.hdr.flags & FLAG_BCAST1)) || (u.ref == 2 && (op.hdr.flags & FLAG_BCAST2)))
+          if (u.shape == Shape::kRows) u.shape = Shape::kOneRow;
+        const Ref& ref = op.r[u.ref];
+        uint64_t rows = u.shape == Shape::kOneRow ? 1 : op.rows;
+        uint64_t lines = u.shape == Shape::kLinePerRow ? 1 : row_lines(op.cols, ref.fmt);
+        bool write = u.ref >= 3 && !(fn == VEC_LN_BWD && u.ref == 4);  // rstd is an input of LN backward
+        add_rows(write ? f.spad_write : f.spad_read, ref.line, rows, ref.pitch, lines);
+      }
+      break;
+    }
+
+    case OPC_OPT: {
+      OptOp op = decode_opt(line);
+      bool update = op.hdr.subop == OPT_UPD;
+      uint64_t lines32 = ceil_div(uint64_t(op.count) * 4, kLineBytes);
+      uint64_t lines16 = ceil_div(uint64_t(op.count) * 2, kLineBytes);
+      for (unsigned i = 0; i < (update ? 6u : 2u); i++) {
+        uint64_t lines = i == 5 ? lines16 : lines32;
+        if (i < (update ? 3u : 2u)) add_rows(f.spad_read, op.r[i].line, 1, 0, lines);
+        if (update ? i >= 3 : i == 1) add_rows(f.spad_write, op.r[i].line, 1, 0, lines);
+      }
+      break;
+    }
+
+    default:
+      break;
+  }
+  return f;
+}
 
 OpResult Model::exec_table_load(const VecOp& op, Class cls, uint32_t wb, uint32_t wl) {
   OpResult r;

@@ -1,5 +1,7 @@
 #include <algorithm>
+#include <cstdio>
 #include <cstring>
+#include <iterator>
 #include <stdexcept>
 
 #include "snr_model.h"
@@ -136,6 +138,140 @@ bool Model::mem_write_bursts(uint64_t addr, uint64_t len, const uint8_t* src) {
     cur = stop;
   }
   return true;
+}
+
+// PROGRAM HAZARDS
+std::string Hazard::message() const {
+  auto describe = [&](unsigned k) {
+    return "op " + std::to_string(op[k]) + " (" + unit_name(unit[k]) + ", run position " + std::to_string(seq[k]) +
+           (writes[k] ? ") writes" : ") reads");
+  };
+  char place[48];
+  std::snprintf(place, sizeof place, memory ? "memory byte 0x%llx" : "scratchpad line %llu",
+                static_cast<unsigned long long>(where));
+  return std::string(cls == CLS_TRAIN ? "training" : "inference") + " program hazard: " + describe(0) + " and " +
+         describe(1) + " " + place + ", and no wait bit " + std::to_string(unit[0]) + " (" + unit_name(unit[0]) +
+         ") orders them";
+}
+
+bool HazardCheck::overlap(const SpanMap& map, const Span& span, uint64_t* where, Owner* owner) {
+  auto it = map.upper_bound(span.lo);
+  if (it != map.begin()) {
+    auto before = std::prev(it);
+    if (before->second.hi > span.lo) {
+      *where = span.lo;
+      *owner = before->second.owner;
+      return true;
+    }
+  }
+  if (it != map.end() && it->first < span.hi) {
+    *where = it->first;
+    *owner = it->second.owner;
+    return true;
+  }
+  return false;
+}
+
+// Segments stay disjoint. A later op of the unit takes over what it covers,
+// which loses nothing because every op in one map is unordered alike.
+void HazardCheck::insert(SpanMap& map, const Span& span, const Owner& owner) {
+  if (span.hi <= span.lo) return;
+  auto it = map.lower_bound(span.lo);
+
+  // cut the segment that starts before the span
+  if (it != map.begin()) {
+    auto before = std::prev(it);
+    if (before->second.hi > span.lo) {
+      if (before->second.hi > span.hi) map.emplace(span.hi, before->second);
+      before->second.hi = span.lo;
+    }
+  }
+
+  // drop or cut the segments that start inside it
+  while (it != map.end() && it->first < span.hi) {
+    if (it->second.hi > span.hi) map.emplace(span.hi, Segment{it->second.hi, it->second.owner});
+    it = map.erase(it);
+  }
+
+  // join the neighbours of the same op
+  uint64_t lo = span.lo, hi = span.hi;
+  auto next = map.lower_bound(lo);
+  if (next != map.end() && next->first == hi && next->second.owner.seq == owner.seq) {
+    hi = next->second.hi;
+    next = map.erase(next);
+  }
+  if (next != map.begin()) {
+    auto before = std::prev(next);
+    if (before->second.hi == lo && before->second.owner.seq == owner.seq) {
+      before->second.hi = hi;
+      return;
+    }
+  }
+  map.emplace_hint(next, lo, Segment{hi, owner});
+}
+
+bool HazardCheck::add(uint32_t op_index, uint64_t seq, unsigned unit, uint8_t wait_mask, const Footprint& footprint,
+                      Hazard* found) {
+  // the op's own wait bits order it after every open op of those units
+  for (unsigned u = 0; u < kNumUnits; u++)
+    if (wait_mask & (1u << u))
+      for (SpanMap& map : open_[u]) map.clear();
+  if (unit >= kNumUnits) return true;
+
+  // what this op touches against what the other units' open ops touch
+  struct Pair {
+    const std::vector<Span>* mine;
+    Access theirs;
+    bool writes;
+    bool memory;
+  };
+  const Pair pairs[] = {
+      {&footprint.spad_write, kSpadWrite, true, false}, {&footprint.spad_write, kSpadRead, true, false},
+      {&footprint.spad_read, kSpadWrite, false, false}, {&footprint.mem_write, kMemWrite, true, true},
+      {&footprint.mem_write, kMemRead, true, true},     {&footprint.mem_read, kMemWrite, false, true},
+  };
+  bool clean = true;
+  for (unsigned u = 0; u < kNumUnits && clean; u++) {
+    if (u == unit) continue;
+    for (const Pair& pair : pairs) {
+      for (const Span& span : *pair.mine) {
+        uint64_t where;
+        Owner owner;
+        if (!overlap(open_[u][pair.theirs], span, &where, &owner)) continue;
+        if (found) {
+          found->op = {owner.op, op_index};
+          found->seq = {owner.seq, seq};
+          found->unit = {uint8_t(u), uint8_t(unit)};
+          found->writes = {pair.theirs == kSpadWrite || pair.theirs == kMemWrite, pair.writes};
+          found->memory = pair.memory;
+          found->where = where;
+        }
+        clean = false;
+        break;
+      }
+      if (!clean) break;
+    }
+  }
+
+  // the op stays open until a wait bit of its unit, COMMIT or END
+  const Owner owner{op_index, seq};
+  for (const Span& span : footprint.spad_read) insert(open_[unit][kSpadRead], span, owner);
+  for (const Span& span : footprint.spad_write) insert(open_[unit][kSpadWrite], span, owner);
+  for (const Span& span : footprint.mem_read) insert(open_[unit][kMemRead], span, owner);
+  for (const Span& span : footprint.mem_write) insert(open_[unit][kMemWrite], span, owner);
+  return clean;
+}
+
+void HazardCheck::barrier() {
+  for (auto& unit_maps : open_)
+    for (SpanMap& map : unit_maps) map.clear();
+}
+
+size_t HazardCheck::segments() const {
+  size_t total = 0;
+  for (const auto& unit_maps : open_)
+    for (const SpanMap& map : unit_maps) total += map.size();
+  return total;
 }
 
 // CONSTRUCTION AND RESET
@@ -710,6 +846,22 @@ bool Model::run_job(Class cls, JobRecord* record) {
       finish_job(cls, normal, ERR_NONE, pc, ops, record);
   };
 
+  // Unit ops run whole in program order, which gives the block's result only
+  // when the wait masks order every pair of ops that share a line or byte.
+  HazardCheck hazards;
+  auto run_unit_op = [&](const OpLine& unit_line, uint32_t index, uint64_t seq) {
+    Footprint footprint = op_footprint(unit_line.data(), cls);
+    OpResult res = exec_op(unit_line, cls, j.win_base, j.win_limit);
+    bool ran = res.ok() || res.err == ERR_RD_RESP || res.err == ERR_WR_RESP || res.next > 0;
+    Hazard found;
+    if (ran && !hazards.add(index, seq, op_unit(unit_line.data()), unit_line[1], footprint, &found)) {
+      found.cls = cls;
+      if (!hazard_log) throw ProgramHazard(found);
+      hazard_log->push_back(found);
+    }
+    return res;
+  };
+
   uint32_t pc = 0;
   uint64_t executed = 0;
   for (;;) {
@@ -797,7 +949,7 @@ bool Model::run_job(Class cls, JobRecord* record) {
         }
         OpLine applied = encode(op);
         std::memcpy(applied.data() + 32, line.data() + 32, 32);  // reserved bytes as fetched
-        OpResult res = exec_op(applied, cls, j.win_base, j.win_limit);
+        OpResult res = run_unit_op(applied, pc, executed - 1);
         if (!res.ok()) err = res.err;
         break;
       }
@@ -805,7 +957,7 @@ bool Model::run_job(Class cls, JobRecord* record) {
       case OPC_GEMM:
       case OPC_VEC:
       case OPC_OPT: {
-        OpResult res = exec_op(line, cls, j.win_base, j.win_limit);
+        OpResult res = run_unit_op(line, pc, executed - 1);
         if (!res.ok()) err = res.err;
         break;
       }

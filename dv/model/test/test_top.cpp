@@ -461,7 +461,7 @@ void test_loops() {
   Model& m = b.m;
 
   // body at op 1 stores line 3100 at data offset 0x2000 + arg 0
-  DmaOp store = Bench::dma(DMA_STORE, 0, 0x2000, 3100);
+  DmaOp store = Bench::dma(DMA_STORE, 0, 0x2000, 3100, WAIT_LOAD);
   store.mflags |= DMA_MF_ARG;
   LoopOp inner;
   inner.hdr.subop = 0;
