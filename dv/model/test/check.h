@@ -38,3 +38,4 @@ void test_vector();
 void test_optimizer();
 void test_dma();
 void test_top();
+void test_hazard();
