@@ -541,7 +541,7 @@ int main() {
     g.c = ref(300, 4, SNR_FMT_INT32, 0);
     p.gemm(kWaitDma, g, SNR_OPF_GRAD);
     const Line& m = p.op(1);
-    check(m[0] == 0x20 && m[1] == 1 && m[2] == 1 && m[3] == 2, "GEMM header");
+    check(m[0] == 0x20 && m[1] == 0x11 && m[2] == 1 && m[3] == 2, "GEMM header, wait bits 0 and 4");
     check(field<uint16_t>(m, 4) == 17 && field<uint16_t>(m, 6) == 9 && field<uint16_t>(m, 8) == 33, "GEMM shape");
     check(field<int16_t>(m, 10) == -3 && m[12] == 2 && m[13] == 40, "GEMM requantization fields");
     check(field<uint32_t>(m, 16) == 100 && field<uint16_t>(m, 20) == 2 && m[22] == 0 && m[23] == 5, "GEMM ref a");
