@@ -84,7 +84,8 @@ enum WaitBit : uint8_t {
   WAIT_VEC = 4,
   WAIT_OPT = 8,
   WAIT_STORE = 16,
-  WAIT_DMA = WAIT_LOAD | WAIT_STORE  // both DMA engines
+  WAIT_DMA = WAIT_LOAD | WAIT_STORE,  // both DMA engines
+  WAIT_ALL = 31
 };
 
 enum OpFlag : uint8_t {

@@ -148,7 +148,7 @@ void test_memory_races() {
     CHECK_EQ(h.seq[1], 1);
     CHECK_EQ(h.cls, CLS_TRAIN);
   }
-  for (uint8_t wait : {uint8_t(WAIT_LOAD), uint8_t(WAIT_DMA)}) {
+  for (uint8_t wait : {uint8_t(WAIT_LOAD), uint8_t(WAIT_DMA), uint8_t(WAIT_ALL)}) {
     b.run({encode(dma(DMA_LOAD, 0, 200)), encode(dma(DMA_STORE, 0, 300, wait)), kEnd});
     CHECK(b.hazards.empty());
   }
