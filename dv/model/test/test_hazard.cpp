@@ -266,10 +266,10 @@ void test_ordering() {
   CHECK_EQ(b.hazards.size(), 1);
 
   // ops of one unit are never flagged
-  b.run({encode(dma(DMA_LOAD, 0, 200)), encode(dma(DMA_LOAD, 0x100, 200)), encode(dma(DMA_STORE, 0x200, 200,
-                                                                                       WAIT_LOAD)),
-         encode(dma(DMA_STORE, 0x200, 201)), encode(gemm(300, 310, 320)), encode(gemm(320, 310, 300)),
-         encode(scale(400, 401)), encode(scale(401, 400)), kEnd});
+  b.run({encode(dma(DMA_LOAD, 0, 200)), encode(dma(DMA_LOAD, 0x100, 200)),
+         encode(dma(DMA_STORE, 0x200, 200, WAIT_LOAD)), encode(dma(DMA_STORE, 0x200, 201)),
+         encode(gemm(300, 310, 320)), encode(gemm(320, 310, 300)), encode(scale(400, 401)),
+         encode(scale(401, 400)), kEnd});
   CHECK(b.hazards.empty());
 
   // loops unrolled: the second load of line 200 races the first store of it
