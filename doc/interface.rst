@@ -277,8 +277,9 @@ counter that does not name one.
   both included. The training counters are at 0x288 (load), 0x290 (GEMM),
   0x298 (vector), 0x2A0 (optimizer) and 0x2A8 (store), the inference
   counters at 0x2B0 to 0x2D0 in the same order. The inference optimizer
-  counter always reads 0. While the DMA is one unit, unit 0 counts every
-  DMA op and both unit 4 counters read 0.
+  counter always reads 0. A DMA engine can hold two ops at once, and it
+  holds an op of class c in every cycle in which this rule holds for at
+  least one of its ops of class c.
 
 Every event belongs to one cycle, the cycle of its handshake for port
 events. The value read in read cycle R counts the events of every cycle up
@@ -440,6 +441,46 @@ group would start, so it stops at the next group boundary rather than the
 next row. A stopped or failed unit answers only after every scratchpad read
 it has requested has returned.
 
+Training is held from the cycle in which the inference ring becomes not
+empty (the write cycle of the tail write) until the inference ring is empty
+and no inference job is busy, from its descriptor fetch to its head
+advance. The stop of the training class is raised while training is held
+and while a training job is stopped by an abort or an error (see "What a
+stopped job leaves"), and it is dropped when the hold ends. The stop of
+the inference class is raised only while an inference job is stopped by an
+error.
+
+A DMA engine applies the stop of a class only to the op of that class that
+is issuing bursts, at its next work-unit boundary. Each engine holds up to
+two ops, and at most one of them issues bursts at a time (see "DMA
+engines"). Stops and errors then resolve as follows:
+
+==========================================  ====================================
+case                                        outcome
+==========================================  ====================================
+op of the stopped class issuing bursts      stops at the next work-unit
+                                            boundary, answers ``stopped`` with
+                                            the first burst it did not send
+op of the stopped class that has issued     runs to its end and answers
+every burst                                 ``done``
+op of the stopped class that has sent no    answers ``stopped`` with ``next``
+burst yet, after its checks and             equal to its own ``start``
+resolution pass
+op of the other class                       not affected, also when it is held
+                                            behind a stopped op
+op held behind a failed op of its own       stopped as if its class stop were
+class on the same engine                    high
+==========================================  ====================================
+
+The training context records every stopped training op, up to two for each
+DMA engine and one for each other unit, in the order in which they
+answered, with their ``next`` and context. When the hold ends the recorded
+ops are sent again, each engine's in that order, before any new training
+op issues. An op stopped again before its first burst keeps its place, so
+no finished work unit is redone however often a job is preempted. An
+inference op that an engine takes behind a stopped training op starts
+without waiting for the stopped op's data or responses.
+
 Programs
 --------
 
@@ -452,24 +493,41 @@ byte   field           meaning
 0      ``opcode``      0x01 END, 0x02 LOOP, 0x03 COMMIT, 0x10 DMA,
                        0x20 GEMM, 0x30 VEC, 0x40 OPT; any other value is
                        ``ERR_BAD_OP``
-1      ``wait_mask``   bit 0 DMA, 1 GEMM, 2 vector, 3 optimizer
+1      ``wait_mask``   bit 0 DMA load engine, 1 GEMM, 2 vector,
+                       3 optimizer, 4 DMA store engine; bits 7 to 5 are
+                       ignored
 2      ``flags``       [0] GRAD, [1] BCAST1, [2] BCAST2, [3] CAUSAL,
                        [4] FIRST
 3      ``subop``       op-specific
 =====  ==============  ===================================================
 
-Ops issue in program order. An op issues only when every earlier op of
-the same class sent to each unit in its wait mask has completed. A DMA
-store completes only when its last write response has arrived. Ops of one
-class on one unit run in the order issued. A unit takes a new op only after
-it has answered the previous one, and its answer reaches the command
-processor only after all of that op's scratchpad writes have been granted
-by their banks, so two ops on one unit never overlap and an op that waits
-on it reads its results. The block does not check
-scratchpad hazards between units, so a program must set the wait bits that
-its data flow needs, including the DMA bit ahead of a DMA load that reads
-back memory written by an earlier store. ``COMMIT`` waits for every earlier
-op whatever its mask.
+There are five execution units, numbered as the wait-mask bits. A DMA op
+runs on the store engine when its ``subop`` is 1 and on the load engine
+otherwise. Ops issue in program order. An op issues only when every
+earlier op of the same class sent to each unit in its wait mask has
+completed. A DMA store completes only when its last write response has
+arrived. A unit's answer reaches the command processor only after all of
+that op's scratchpad writes have been granted by their banks, so an op
+that waits on a unit reads the results of every earlier op of its class on
+that unit.
+
+Ops of one class on one unit run in the order issued. GEMM, vector and
+optimizer take a new op only after they have answered the previous one. A
+DMA engine takes a second op once the op it is issuing has sent its last
+burst, has stopped or has failed, so the data and responses of one op can
+still be in flight while the next issues. Its effects still follow op
+order: a later load's scratchpad lines are written after every line of an
+earlier load of the engine, and a later store's bursts reach memory after
+an earlier store's, because each direction uses one AXI ID.
+
+The block does not check scratchpad or memory hazards between units, so a
+program must set the wait bits that its data flow needs. Loads and stores
+are on different units, so a load and a store that touch the same memory
+bytes, or a load into a scratchpad line that a store reads, are ordered
+only by a wait bit: the later op must name the earlier op's engine (bit 0
+or bit 4), or some op between them must. Without it their order is free
+and the result is undefined. ``COMMIT`` and ``END`` wait for every earlier
+op whatever their mask.
 
 A scratchpad tensor reference (``ref``) is 8 bytes: ``line`` (u32, line of
 row 0), ``pitch`` (u16, lines from one row to the next), ``fmt`` (u8,
@@ -565,6 +623,40 @@ carries its job class, and any error response sets that class's sticky
 read or write error flag. A job whose class flag is set when it ends ends in
 error with that code, and a training step with either flag set is never
 committed.
+
+DMA engines
+~~~~~~~~~~~
+
+The load engine issues AR bursts and writes the scratchpad, and the store
+engine reads the scratchpad and issues AW and W bursts. They run at the same
+time, so the AXI port carries reads and writes at once. Up to 16 read and
+16 write bursts are outstanding, counted over both ops of an engine and the
+descriptor fetch, preload and status write bursts, which go ahead of data
+bursts in their direction. The two engines resolve tensor entries through
+the version table one at a time, in turn.
+
+Each engine holds up to two ops, of either class, from its op handshake to
+its answer. It takes a new op while it holds fewer than two and neither of
+them is being checked, resolved or issuing bursts. An engine answers its
+ops in the order it took them:
+
+=========  ==============================================================
+answer     when
+=========  ==============================================================
+done       load: every burst has returned and every line has been written
+           to the scratchpad; store: the write response of its last burst
+           has arrived
+stopped    load: as for done, for the bursts sent before the stop; store:
+           every W beat of its sent bursts has been sent
+error      as for stopped, after the first error response of the op or
+           the fault found by its checks
+=========  ==============================================================
+
+A read error response fails the load that issued the burst, and a write
+error response fails its store if the store has not answered yet. A failed
+op sends no further burst, and the op of the same class held behind it on
+the same engine is stopped. Write responses of a stopped or failed store
+can arrive after its answer and then set only the class flag.
 
 GEMM
 ~~~~
@@ -928,6 +1020,19 @@ Where requests meet
   holds only old or only new versions.
 * Table load against an op in flight. The op keeps the bank it latched. A
   load by the other class never touches this class's banks.
+* Load against store. A load and a store on the same memory bytes, or a
+  load writing a scratchpad line that a store reads, run on two units and
+  are ordered only by a wait bit (see "Programs"). Without one the order is
+  free, burst by burst, and the result is undefined.
+* Two ops on one engine. The later op's bursts follow the earlier op's in
+  their direction, its lines are written after the earlier load's, and its
+  answer comes after the earlier op's answer.
+* Stop against a held op. A class stop never reaches an op of the other
+  class, nor an op that has issued every burst. An op that sees it before
+  its first burst answers stopped at its own start.
+* Read and write channels. The block orders no read after a write on the
+  bus. A store completes only at its last write response, so an op that
+  waits on the store engine reads what the store wrote.
 * Register write against a step boundary. A write to the shadow
   configuration set takes effect when the next training job starts. A write
   in the cycle in which a training job starts is seen by that job.
