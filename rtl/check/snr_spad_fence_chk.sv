@@ -5,6 +5,7 @@ module snr_spad_fence_chk
     input logic                 clk,
     input logic                 rst_n,
     input logic [NUM_UNITS-1:0] unit_rsp_valid,
+    input logic [NUM_UNITS-1:0] unit_room,
     input logic [NUM_UNITS-1:0] unit_held,
     input logic [NUM_UNITS-1:0] unit_release,
     input logic                 ctl_rsp_valid,
@@ -19,11 +20,12 @@ module snr_spad_fence_chk
   default disable iff (!rst_n);
   // verilator lint_on SYNCASYNCNET
 
-  // A unit answers once per op and gets its next op only after the answer
-  // was passed on, so a held response is never overwritten.
+  // A unit answers once per op and the command processor counts an op as
+  // held until its answer was passed on, so a held response is never
+  // overwritten.
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
     a_no_overrun :
-    assert property (unit_rsp_valid[u] |-> !unit_held[u]);
+    assert property (unit_rsp_valid[u] |-> unit_room[u]);
     a_release_held :
     assert property (unit_release[u] |-> unit_held[u]);
   end
@@ -39,7 +41,8 @@ bind snr_spad_fence snr_spad_fence_chk u_snr_spad_fence_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .unit_rsp_valid(unit_fence_rsp_valid),
-    .unit_held     ({g_unit[3].held_q, g_unit[2].held_q, g_unit[1].held_q, g_unit[0].held_q}),
+    .unit_room     ({g_unit[4].room, g_unit[3].room, g_unit[2].room, g_unit[1].room, g_unit[0].room}),
+    .unit_held     ({g_unit[4].held, g_unit[3].held, g_unit[2].held, g_unit[1].held, g_unit[0].held}),
     .unit_release  (fence_cp_rsp_valid),
     .ctl_rsp_valid (dma_fence_ctl_rsp_valid),
     .ctl_held      (ctl_held_q),

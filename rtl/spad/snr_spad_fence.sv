@@ -17,42 +17,50 @@ module snr_spad_fence
 
   // A write is acknowledged when its slice takes it, but reaches the bank
   // only when granted. A response waits here until the unit's write slice
-  // is empty, so the next op, on any unit, reads what this one wrote.
-  function automatic spad_port_e write_port(input unit_e unit);
-    case (unit)
-      UNIT_DMA:  return SPAD_PORT_DMA_W;
-      UNIT_GEMM: return SPAD_PORT_ARR_W;
-      UNIT_VEC:  return SPAD_PORT_VEC_W;
-      default:   return SPAD_PORT_OPT_W;
-    endcase
-  endfunction
+  // is empty, so the next op, on any unit, reads what this one wrote. The
+  // store engine writes no line and waits for nothing.
+  logic [NUM_UNITS-1:0] unit_slice_idle;
+
+  assign unit_slice_idle[UNIT_LD]   = spad_fence_idle[SPAD_PORT_DMA_W];
+  assign unit_slice_idle[UNIT_GEMM] = spad_fence_idle[SPAD_PORT_ARR_W];
+  assign unit_slice_idle[UNIT_VEC]  = spad_fence_idle[SPAD_PORT_VEC_W];
+  assign unit_slice_idle[UNIT_OPT]  = spad_fence_idle[SPAD_PORT_OPT_W];
+  assign unit_slice_idle[UNIT_ST]   = 1'b1;
+
+  logic unused_read_idle;
+  assign unused_read_idle = ^{spad_fence_idle[SPAD_PORT_STG_A], spad_fence_idle[SPAD_PORT_STG_B],
+                              spad_fence_idle[SPAD_PORT_VEC_R], spad_fence_idle[SPAD_PORT_OPT_R],
+                              spad_fence_idle[SPAD_PORT_DMA_R], spad_fence_idle[SPAD_PORT_CP_R]};
 
   // OP RESPONSES
+  // A DMA engine holds two ops, so two of its answers can wait here in op
+  // order. The command processor gives it no third op before one leaves.
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
-    logic      held_q;
-    unit_rsp_t rsp_q;
-    logic      release_rsp;
+    localparam int unsigned DEPTH = ((u == int'(UNIT_LD)) || (u == int'(UNIT_ST))) ? 2 : 1;
 
-    assign release_rsp = held_q && spad_fence_idle[write_port(unit_e'(u))];
+    logic                         held;
+    logic                         room;
+    logic                         release_rsp;
+    logic [$clog2(DEPTH + 1)-1:0] unused_count;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        held_q <= 1'b0;
-      end else if (unit_fence_rsp_valid[u]) begin
-        held_q <= 1'b1;
-      end else if (release_rsp) begin
-        held_q <= 1'b0;
-      end
-    end
+    assign release_rsp = held && unit_slice_idle[u];
 
-    always_ff @(posedge clk) begin
-      if (unit_fence_rsp_valid[u]) begin
-        rsp_q <= unit_fence_rsp[u];
-      end
-    end
+    snr_fifo #(
+        .DEPTH(DEPTH),
+        .T    (unit_rsp_t)
+    ) u_held (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (unit_fence_rsp_valid[u]),
+        .in_ready (room),
+        .in_data  (unit_fence_rsp[u]),
+        .out_valid(held),
+        .out_ready(release_rsp),
+        .out_data (fence_cp_rsp[u]),
+        .count    (unused_count)
+    );
 
     assign fence_cp_rsp_valid[u] = release_rsp;
-    assign fence_cp_rsp[u]       = rsp_q;
   end
 
   // CONTROL RESPONSE

@@ -13,7 +13,9 @@ RTL := $(SNR_ROOT)/rtl
 SOURCES := \
   $(RTL)/snr_lint.vlt \
   $(RTL)/common/snr_pkg.sv \
+  $(RTL)/common/snr_fifo.sv \
   $(RTL)/spad/snr_spad_fence.sv \
+  $(RTL)/check/snr_fifo_chk.sv \
   $(RTL)/check/snr_spad_fence_chk.sv \
   $(SNR_ROOT)/dv/unit/fence/snr_spad_fence_tb.sv
 SIM := $(BUILD_DIR)/obj/Vsnr_spad_fence_tb

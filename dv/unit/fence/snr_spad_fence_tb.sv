@@ -46,14 +46,21 @@ module snr_spad_fence_tb;
 
   typedef logic [$bits(dma_ctl_rsp_t)-1:0] answer_t;
 
-  function automatic int unsigned slice_of(input int unsigned source);
+  // The store engine writes no line, so its answers wait for no slice.
+  function automatic logic slice_idle(input int unsigned source);
     case (source)
-      int'(UNIT_DMA):  return int'(SPAD_PORT_DMA_W);
-      int'(UNIT_GEMM): return int'(SPAD_PORT_ARR_W);
-      int'(UNIT_VEC):  return int'(SPAD_PORT_VEC_W);
-      int'(UNIT_OPT):  return int'(SPAD_PORT_OPT_W);
-      default:         return int'(SPAD_PORT_DMA_W);
+      int'(UNIT_LD):   return idle[SPAD_PORT_DMA_W];
+      int'(UNIT_GEMM): return idle[SPAD_PORT_ARR_W];
+      int'(UNIT_VEC):  return idle[SPAD_PORT_VEC_W];
+      int'(UNIT_OPT):  return idle[SPAD_PORT_OPT_W];
+      int'(UNIT_ST):   return 1'b1;
+      default:         return idle[SPAD_PORT_DMA_W];
     endcase
+  endfunction
+
+  // A DMA engine holds two ops, so two of its answers can be held at once.
+  function automatic int unsigned capacity(input int unsigned source);
+    return ((source == int'(UNIT_LD)) || (source == int'(UNIT_ST))) ? 2 : 1;
   endfunction
 
   answer_t held       [SOURCES] [$];
@@ -61,6 +68,7 @@ module snr_spad_fence_tb;
   longint  passed_on  [SOURCES];
   longint  dropped    [SOURCES];
   longint  waits      [SOURCES];
+  longint  doubles    [SOURCES];
   longint  errors = 0;
   longint  cycle = 0;
 
@@ -97,8 +105,8 @@ module snr_spad_fence_tb;
     end
   endtask
 
-  // A unit answers only while nothing of its own is held, as it gets its
-  // next op only after the previous answer was passed on.
+  // A unit answers only while it has room, because it gets its next op
+  // only after an earlier answer was passed on.
   task automatic drive_answers();
     unit_rsp_valid = '0;
     ctl_rsp_valid  = 1'b0;
@@ -106,7 +114,7 @@ module snr_spad_fence_tb;
       answer_t value;
       logic    send;
       value = random_answer();
-      send  = rst_n && (held[s].size() == 0) && ($urandom_range(99) < answer_percent);
+      send  = rst_n && (held[s].size() < capacity(s)) && ($urandom_range(99) < answer_percent);
       if (s == CTL) begin
         ctl_rsp_valid = send;
         ctl_rsp       = dma_ctl_rsp_t'(value);
@@ -132,10 +140,10 @@ module snr_spad_fence_tb;
         valid = cp_rsp_valid[s];
         value = answer_t'(cp_rsp[s]);
       end
-      expect_valid = rst_n && (held[s].size() != 0) && idle[slice_of(s)];
+      expect_valid = rst_n && (held[s].size() != 0) && slice_idle(s);
 
-      if (valid && !idle[slice_of(s)]) begin
-        fail($sformatf("source %0d answered while its slice %0d holds a write", s, slice_of(s)));
+      if (valid && !slice_idle(s)) begin
+        fail($sformatf("source %0d answered while its slice holds a write", s));
       end
       if (valid && (held[s].size() == 0)) begin
         fail($sformatf("source %0d answered with nothing held", s));
@@ -150,6 +158,9 @@ module snr_spad_fence_tb;
         passed_on[s]++;
       end else if (held[s].size() != 0) begin
         waits[s]++;
+      end
+      if (held[s].size() == 2) begin
+        doubles[s]++;
       end
     end
   endtask
@@ -190,6 +201,7 @@ module snr_spad_fence_tb;
       passed_on[s] = 0;
       dropped[s]   = 0;
       waits[s]     = 0;
+      doubles[s]   = 0;
     end
     for (int p = 0; p < SPAD_PORTS; p++) begin
       busy_left[p] = 0;
@@ -247,9 +259,15 @@ module snr_spad_fence_tb;
              "source %0d sent %0d, passed on %0d, dropped %0d", s, sent[s], passed_on[s], dropped[s]
              ));
       end
-      if ((passed_on[s] == 0) || (waits[s] == 0)) begin
+      if ((passed_on[s] == 0) || ((waits[s] == 0) && (s != int'(UNIT_ST)))) begin
         fail($sformatf(
              "source %0d passed on %0d answers and waited %0d cycles", s, passed_on[s], waits[s]));
+      end
+      if ((capacity(s) == 2) && (s != int'(UNIT_ST)) && (doubles[s] == 0)) begin
+        fail($sformatf("source %0d never held two answers", s));
+      end
+      if ((s == int'(UNIT_ST)) && (waits[s] != 0)) begin
+        fail($sformatf("store engine answers waited %0d cycles", waits[s]));
       end
       $display("source %0d: %0d answers sent, %0d passed on, %0d dropped by reset, %0d cycles held",
                s, sent[s], passed_on[s], dropped[s], waits[s]);
