@@ -90,12 +90,14 @@ module snr_npu_top
   logic      [SPAD_PORTS-1:0] spad_port_req_idle;
 
   // UNIT OP PORTS
-  logic      cp_dma_op_valid, dma_cp_op_ready, cp_dma_stop, dma_cp_rsp_valid;
+  logic      cp_ld_op_valid, ld_cp_op_ready, ld_cp_rsp_valid;
+  logic      cp_st_op_valid, st_cp_op_ready, st_cp_rsp_valid;
+  logic [1:0] cp_ld_stop, cp_st_stop;
   logic      cp_gemm_op_valid, gemm_cp_op_ready, cp_gemm_stop, gemm_cp_rsp_valid;
   logic      cp_vec_op_valid, vec_cp_op_ready, cp_vec_stop, vec_cp_rsp_valid;
   logic      cp_opt_op_valid, opt_cp_op_ready, cp_opt_stop, opt_cp_rsp_valid;
-  unit_op_t  cp_dma_op, cp_gemm_op, cp_vec_op, cp_opt_op;
-  unit_rsp_t dma_cp_rsp, gemm_cp_rsp, vec_cp_rsp, opt_cp_rsp;
+  unit_op_t  cp_ld_op, cp_st_op, cp_gemm_op, cp_vec_op, cp_opt_op;
+  unit_rsp_t ld_cp_rsp, st_cp_rsp, gemm_cp_rsp, vec_cp_rsp, opt_cp_rsp;
 
   // RESPONSES AFTER THE WRITE FENCE
   logic         [NUM_UNITS-1:0] unit_fence_rsp_valid;
@@ -134,7 +136,7 @@ module snr_npu_top
   logic [63:0] vec_cp_loss, opt_cp_norm;
   logic        vec_cp_loss_sat, opt_cp_norm_sat;
   logic [23:0] vec_cp_table_status;
-  logic        dma_cp_busy, gemm_cp_busy, vec_cp_busy, opt_cp_busy;
+  logic        ld_cp_busy, st_cp_busy, gemm_cp_busy, vec_cp_busy, opt_cp_busy;
   logic        arr_cp_mac_active, gemm_cp_tile_done;
   logic        dma_cp_ld_beat, dma_cp_st_beat;
   logic [1:0]  dma_cp_data_burst;
@@ -167,12 +169,18 @@ module snr_npu_top
       .s_axil_rdata         (s_axil_rdata),
       .s_axil_rresp         (s_axil_rresp),
       .irq                  (irq),
-      .cp_dma_op_valid      (cp_dma_op_valid),
-      .dma_cp_op_ready      (dma_cp_op_ready),
-      .cp_dma_op            (cp_dma_op),
-      .cp_dma_stop          (cp_dma_stop),
-      .dma_cp_rsp_valid     (fence_cp_rsp_valid[UNIT_DMA]),
-      .dma_cp_rsp           (fence_cp_rsp[UNIT_DMA]),
+      .cp_ld_op_valid       (cp_ld_op_valid),
+      .ld_cp_op_ready       (ld_cp_op_ready),
+      .cp_ld_op             (cp_ld_op),
+      .cp_ld_stop           (cp_ld_stop),
+      .ld_cp_rsp_valid      (fence_cp_rsp_valid[UNIT_LD]),
+      .ld_cp_rsp            (fence_cp_rsp[UNIT_LD]),
+      .cp_st_op_valid       (cp_st_op_valid),
+      .st_cp_op_ready       (st_cp_op_ready),
+      .cp_st_op             (cp_st_op),
+      .cp_st_stop           (cp_st_stop),
+      .st_cp_rsp_valid      (fence_cp_rsp_valid[UNIT_ST]),
+      .st_cp_rsp            (fence_cp_rsp[UNIT_ST]),
       .cp_gemm_op_valid     (cp_gemm_op_valid),
       .gemm_cp_op_ready     (gemm_cp_op_ready),
       .cp_gemm_op           (cp_gemm_op),
@@ -308,12 +316,18 @@ module snr_npu_top
       .m_axi_rdata          (m_axi_rdata),
       .m_axi_rresp          (m_axi_rresp),
       .m_axi_rlast          (m_axi_rlast),
-      .cp_dma_op_valid      (cp_dma_op_valid),
-      .dma_cp_op_ready      (dma_cp_op_ready),
-      .cp_dma_op            (cp_dma_op),
-      .cp_dma_stop          (cp_dma_stop),
-      .dma_cp_rsp_valid     (dma_cp_rsp_valid),
-      .dma_cp_rsp           (dma_cp_rsp),
+      .cp_ld_op_valid       (cp_ld_op_valid),
+      .ld_cp_op_ready       (ld_cp_op_ready),
+      .cp_ld_op             (cp_ld_op),
+      .cp_ld_stop           (cp_ld_stop),
+      .ld_cp_rsp_valid      (ld_cp_rsp_valid),
+      .ld_cp_rsp            (ld_cp_rsp),
+      .cp_st_op_valid       (cp_st_op_valid),
+      .st_cp_op_ready       (st_cp_op_ready),
+      .cp_st_op             (cp_st_op),
+      .cp_st_stop           (cp_st_stop),
+      .st_cp_rsp_valid      (st_cp_rsp_valid),
+      .st_cp_rsp            (st_cp_rsp),
       .cp_dma_ctl_valid     (cp_dma_ctl_valid),
       .dma_cp_ctl_ready     (dma_cp_ctl_ready),
       .cp_dma_ctl           (cp_dma_ctl),
@@ -337,7 +351,8 @@ module snr_npu_top
       .dma_spad_w_req_valid (port_spad_req_valid[SPAD_PORT_DMA_W]),
       .spad_dma_w_req_ready (spad_port_req_ready[SPAD_PORT_DMA_W]),
       .dma_spad_w_req       (port_spad_req[SPAD_PORT_DMA_W]),
-      .dma_cp_busy          (dma_cp_busy),
+      .ld_cp_busy           (ld_cp_busy),
+      .st_cp_busy           (st_cp_busy),
       .dma_cp_ld_beat       (dma_cp_ld_beat),
       .dma_cp_st_beat       (dma_cp_st_beat),
       .dma_cp_data_burst    (dma_cp_data_burst)
@@ -442,8 +457,10 @@ module snr_npu_top
   );
 
   // WRITE FENCE
-  assign unit_fence_rsp_valid = {opt_cp_rsp_valid, vec_cp_rsp_valid, gemm_cp_rsp_valid, dma_cp_rsp_valid};
-  assign unit_fence_rsp[UNIT_DMA]  = dma_cp_rsp;
+  assign unit_fence_rsp_valid = {st_cp_rsp_valid, opt_cp_rsp_valid, vec_cp_rsp_valid, gemm_cp_rsp_valid,
+                                 ld_cp_rsp_valid};
+  assign unit_fence_rsp[UNIT_LD]   = ld_cp_rsp;
+  assign unit_fence_rsp[UNIT_ST]   = st_cp_rsp;
   assign unit_fence_rsp[UNIT_GEMM] = gemm_cp_rsp;
   assign unit_fence_rsp[UNIT_VEC]  = vec_cp_rsp;
   assign unit_fence_rsp[UNIT_OPT]  = opt_cp_rsp;
@@ -465,7 +482,7 @@ module snr_npu_top
   // The statistics take unit busy time from the op slots of the command
   // processor, so the units' own busy outputs serve only their testbenches.
   logic unused_unit_busy;
-  assign unused_unit_busy = ^{dma_cp_busy, gemm_cp_busy, vec_cp_busy, opt_cp_busy};
+  assign unused_unit_busy = ^{ld_cp_busy, st_cp_busy, gemm_cp_busy, vec_cp_busy, opt_cp_busy};
 
   // Write-only ports carry no read responses.
   logic unused_write_rsp;
