@@ -178,3 +178,26 @@ close $file
 
 report_checks -path_delay max -group_path_count 10 -fields {fanout} \
   > $reports/snr_synth_paths_full.rpt
+
+# WORST PATH OF EACH UNIT
+# Every unit's registers form a path group of their own, so the table has
+# the worst path ending in each unit. Macros, modelled modules and outputs
+# stay in the clock's own group.
+set unit_registers [dict create]
+foreach register [all_registers -cells] {
+  dict lappend unit_registers [lindex [unit_names [get_full_name $register]] 0] $register
+}
+dict for {unit registers} $unit_registers {
+  group_path -name "unit_$unit" -to $registers
+}
+set file [open $report a]
+puts $file "\nWorst path ending in each unit (slack in ps, start -> end)"
+dict for {unit registers} $unit_registers {
+  foreach path_end [find_timing_paths -path_delay max -path_group "unit_$unit" \
+    -group_path_count 1 -endpoint_path_count 1] {
+    puts $file [format "%-16s %10.1f  %s -> %s" $unit [get_property $path_end slack] \
+      [signal_name [get_property $path_end startpoint]] \
+      [signal_name [get_property $path_end endpoint]]]
+  }
+}
+close $file
