@@ -10,6 +10,7 @@ module snr_dma_agen
     input logic                         op_load,
     input logic                         op_clear,
     input job_class_e                   op_cls,
+    input logic                         op_tag,
     input logic       [      ROW_W-1:0] op_rows,
     input logic       [ROW_BYTES_W-1:0] op_row_bytes,
     input logic       [           31:0] op_mem_pitch,
@@ -103,6 +104,7 @@ module snr_dma_agen
     burst.lines   = span_lines;
     burst.row_end = row_end;
     burst.tail    = remain_q[TAIL_W-1:0];
+    burst.tag     = op_tag;
   end
 
   // POSITION

@@ -1,30 +1,34 @@
-// DMA op front end: checks, table resolution, start position and the op answer.
+// DMA engine front end: checks, table resolution and start position of each op, and in-order answers.
 module snr_dma_op
   import snr_pkg::*;
   import snr_dma_pkg::*;
-(
+#(
+    parameter bit STORE = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
     // OP PORT
-    input  logic      cp_dma_op_valid,
-    output logic      dma_cp_op_ready,
-    input  unit_op_t  cp_dma_op,
-    input  logic      cp_dma_stop,
-    output logic      dma_cp_rsp_valid,
-    output unit_rsp_t dma_cp_rsp,
+    input  logic            cp_op_valid,
+    output logic            op_ready,
+    input  unit_op_t        cp_op,
+    input  logic      [1:0] cp_stop,
+    output logic            rsp_valid,
+    output unit_rsp_t       rsp,
+    output logic            busy,
 
     // TENSOR TABLE
-    output logic    dma_tt_req_valid,
-    input  logic    tt_dma_req_ready,
-    output tt_req_t dma_tt_req,
-    input  logic    tt_dma_rsp_valid,
-    input  tt_rsp_t tt_dma_rsp,
+    output logic    tt_req_valid,
+    input  logic    tt_req_ready,
+    output tt_req_t tt_req,
+    input  logic    tt_rsp_valid,
+    input  tt_rsp_t tt_rsp,
 
     // ADDRESS GENERATOR
     output logic                         agen_load,
     output logic                         agen_clear,
     output job_class_e                   agen_cls,
+    output logic                         agen_tag,
     output logic       [      ROW_W-1:0] agen_rows,
     output logic       [ROW_BYTES_W-1:0] agen_row_bytes,
     output logic       [           31:0] agen_mem_pitch,
@@ -42,21 +46,18 @@ module snr_dma_op
     input  logic       [      ROW_W-1:0] agen_pos_row,
     input  logic       [ROW_BYTES_W-1:0] agen_pos_offset,
 
-    // ENGINE EVENTS
-    output logic op_store,
-    output logic op_begin,
-    output logic op_end,
-    input logic rd_data_issue,
-    input logic rd_data_last,
-    input logic rd_data_err,
-    input logic spad_w_idle,
-    input logic wr_data_issue,
-    input logic wr_data_last,
-    input logic wr_op_resp,
-    input logic wr_op_resp_err,
-    input dma_wr_state_t wr_state,
-
-    output logic dma_cp_busy
+    // PATH EVENTS
+    output logic                op_begin,
+    input  logic                issue,      // a data burst of the issuing op was sent
+    input  logic                done,       // last R beat or last W beat of a data burst
+    input  logic                done_tag,
+    input  logic                fail,       // read error beat of a data burst
+    input  logic                fail_tag,
+    input  logic          [1:0] line_busy,  // lines of each record wait for the scratchpad
+    input  logic                resp,       // B response of a data burst
+    input  logic                resp_tag,
+    input  logic                resp_err,
+    input  dma_wr_state_t       wr_state
 );
 
   typedef enum logic [3:0] {
@@ -81,7 +82,6 @@ module snr_dma_op
 
   // LATCHED OP
   op_dma_t           op_q;
-  logic              store_q;
   job_class_e        cls_q;
   logic       [15:0] start_row_q;
   logic       [15:0] start_offset_q;
@@ -90,7 +90,7 @@ module snr_dma_op
   logic              absolute_q;
 
   op_dma_t           op_in;
-  assign op_in = op_dma_t'(cp_dma_op.op.body);
+  assign op_in = op_dma_t'(cp_op.op.body);
 
   // PRODUCTS AND SUMS
   logic [           31:0] foot_lo_q;
@@ -121,7 +121,7 @@ module snr_dma_op
     bad_field = 1'b0;
     if (op_q.rows == '0 || op_q.row_bytes == '0 || op_q.row_bytes[31:16] != '0) bad_field = 1'b1;
     if (op_q.mem_offset[3:0] != '0 || op_q.mem_pitch[3:0] != '0) bad_field = 1'b1;
-    if (store_q && absolute_q) bad_field = 1'b1;
+    if (STORE && absolute_q) bad_field = 1'b1;
     if (!absolute_q && op_q.entry[7:TT_IDX_W] != '0) bad_field = 1'b1;
     if (start_row_q >= op_q.rows || start_offset_q >= op_q.row_bytes[15:0]) bad_field = 1'b1;
     if (start_offset_q[LINE_OFFSET_W-1:0] != '0) bad_field = 1'b1;
@@ -132,17 +132,61 @@ module snr_dma_op
   assign window_bad = (LINE_SUM_W'(op_q.spad_line) < LINE_SUM_W'(win_base_q)) ||
                       (spad_end_q > LINE_SUM_W'(win_limit_q));
 
-  // STOP AND ERROR
-  logic rsp_valid_q;
+  // OP RECORDS
+  // Two records in a ring, in op order. The issuing op is the newest and
+  // leaves the issue stage when it has sent its last burst or stopped, while
+  // its data and responses still drain.
+  logic live_q;
   logic op_accept;
-  logic answer;
-  logic stop_q;
-  err_e err_q;
-  err_e check_err;
-  logic run_err;
-  err_e run_err_code;
+  logic head_q;
+  logic tail_q;
+  logic iss_q;
+  logic valid_q[2];
+  logic ended_q[2];
+  logic stopped_q[2];
+  job_class_e rec_cls_q[2];
+  err_e err_q[2];
+  logic [31:0] next_q[2];
+  logic [BURST_COUNT_W-1:0] open_q[2];  // bursts owing data beats or W beats
+  logic [BURST_COUNT_W-1:0] bresp_q[2];  // bursts owing B responses
+  logic [BURST_COUNT_W-1:0] orphan_q;  // B responses of stores that have answered
 
-  assign op_accept = cp_dma_op_valid && dma_cp_op_ready;
+  assign op_ready  = live_q && (state_q == S_IDLE) && !(valid_q[0] && valid_q[1]);
+  assign op_accept = cp_op_valid && op_ready;
+  assign busy      = valid_q[0] || valid_q[1];
+
+  // STOP
+  // The class level is sampled a cycle late. An op of the same class held
+  // ahead of the issuing op that has failed stops it like a stop.
+  logic [1:0] stop_q;
+  logic       kill_q;
+  logic       older;
+
+  assign older = !iss_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_q <= '0;
+      kill_q <= 1'b0;
+    end else begin
+      stop_q <= cp_stop;
+      if (op_accept) begin
+        kill_q <= 1'b0;
+      end else if (valid_q[older] && err_q[older] != ERR_NONE && rec_cls_q[older] == cls_q &&
+                   state_q != S_IDLE) begin
+        kill_q <= 1'b1;
+      end
+    end
+  end
+
+  // ISSUE STAGE END
+  err_e        check_err;
+  logic        settled;
+  logic        halted;
+  logic        iss_end;
+  logic        iss_stopped;
+  logic [31:0] iss_next;
+  err_e        iss_err;
 
   always_comb begin
     check_err = ERR_NONE;
@@ -153,149 +197,187 @@ module snr_dma_op
     end
   end
 
-  assign run_err      = (state_q == S_RUN) && (rd_data_err || wr_op_resp_err);
-  assign run_err_code = rd_data_err ? ERR_RD_RESP : ERR_WR_RESP;
+  assign settled = !STORE || wr_state.settled;
+  assign halted  = (err_q[iss_q] != ERR_NONE);
 
-  // The stop level of the previous op is still high in its response cycle,
-  // so it is not taken for an op accepted in that cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stop_q <= 1'b0;
-    end else if (answer || op_accept || (state_q != S_IDLE)) begin
-      stop_q <= !answer && (stop_q || (cp_dma_stop && !rsp_valid_q));
-    end
-  end
-
-  // COUNTERS
-  // Bursts of the op that still owe data beats or responses.
-  logic [BURST_COUNT_W-1:0] rd_open_q;
-  logic [BURST_COUNT_W-1:0] w_open_q;
-  logic [BURST_COUNT_W-1:0] b_open_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_open_q <= '0;
-      w_open_q  <= '0;
-      b_open_q  <= '0;
-    end else begin
-      if (rd_data_issue != rd_data_last) begin
-        rd_open_q <= rd_data_issue ? rd_open_q + 1'b1 : rd_open_q - 1'b1;
-      end
-      if (wr_data_issue != wr_data_last) begin
-        w_open_q <= wr_data_issue ? w_open_q + 1'b1 : w_open_q - 1'b1;
-      end
-      if (op_accept) begin
-        b_open_q <= '0;
-      end else if (wr_data_issue != wr_op_resp) begin
-        b_open_q <= wr_data_issue ? b_open_q + 1'b1 : b_open_q - 1'b1;
+  always_comb begin
+    iss_end     = 1'b0;
+    iss_stopped = 1'b0;
+    iss_next    = {agen_pos_row, agen_pos_offset};
+    iss_err     = ERR_NONE;
+    if (state_q == S_CHECK && check_err != ERR_NONE) begin
+      iss_end = 1'b1;
+      iss_err = check_err;
+    end else if (state_q == S_TT_WAIT && tt_rsp_valid && tt_rsp.err != ERR_NONE) begin
+      iss_end = 1'b1;
+      iss_err = tt_rsp.err;
+    end else if (state_q == S_RUN && settled) begin
+      if (halted) begin
+        iss_end = 1'b1;
+      end else if (STORE && wr_state.cut) begin
+        iss_end     = 1'b1;
+        iss_stopped = 1'b1;
+        iss_next    = {wr_state.row, wr_state.offset};
+      end else if (agen_finished) begin
+        iss_end = 1'b1;
+      end else if (agen_stopped) begin
+        iss_end     = 1'b1;
+        iss_stopped = 1'b1;
       end
     end
   end
 
   // ANSWER
-  logic        rd_quiet;
-  logic        w_quiet;
+  logic        answer;
+  logic        head;
+  logic        drained;
   rsp_status_e answer_status;
+  logic        rsp_valid_q;
+  unit_rsp_t   rsp_q;
 
-  assign rd_quiet = (rd_open_q == '0) && spad_w_idle;
-  assign w_quiet  = (w_open_q == '0);
+  assign head = head_q;
 
   always_comb begin
-    answer        = 1'b0;
     answer_status = RSP_DONE;
-    if (state_q == S_CHECK && check_err != ERR_NONE) begin
-      answer        = 1'b1;
+    if (err_q[head] != ERR_NONE) begin
       answer_status = RSP_ERROR;
-    end else if (state_q == S_TT_WAIT && tt_dma_rsp_valid && tt_dma_rsp.err != ERR_NONE) begin
-      answer        = 1'b1;
-      answer_status = RSP_ERROR;
-    end else if (state_q == S_RUN) begin
-      if (err_q != ERR_NONE) begin
-        answer        = rd_quiet && w_quiet && wr_state.settled;
-        answer_status = RSP_ERROR;
-      end else if (store_q && wr_state.cut) begin
-        answer        = w_quiet && wr_state.settled;
-        answer_status = RSP_STOPPED;
-      end else if (agen_finished) begin
-        answer        = store_q ? (w_quiet && b_open_q == '0 && wr_state.settled) : rd_quiet;
-        answer_status = RSP_DONE;
-      end else if (agen_stopped) begin
-        answer        = store_q ? (w_quiet && wr_state.settled) : rd_quiet;
-        answer_status = RSP_STOPPED;
-      end
+    end else if (stopped_q[head]) begin
+      answer_status = RSP_STOPPED;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_q <= ERR_NONE;
-    end else if (op_accept) begin
-      err_q <= ERR_NONE;
-    end else if (err_q == ERR_NONE) begin
-      if (state_q == S_CHECK) begin
-        err_q <= check_err;
-      end else if (state_q == S_TT_WAIT && tt_dma_rsp_valid) begin
-        err_q <= tt_dma_rsp.err;
-      end else if (run_err) begin
-        err_q <= run_err_code;
-      end
-    end
+  if (STORE) begin : g_store_drained
+    assign drained = (open_q[head] == '0) && ((answer_status != RSP_DONE) || (bresp_q[head] == '0));
+  end else begin : g_load_drained
+    assign drained = (open_q[head] == '0) && !line_busy[head];
   end
 
-  unit_rsp_t rsp_q;
-  err_e      answer_err;
-
-  always_comb begin
-    answer_err = err_q;
-    if (state_q == S_CHECK) begin
-      answer_err = check_err;
-    end else if (state_q == S_TT_WAIT) begin
-      answer_err = tt_dma_rsp.err;
-    end
-  end
+  assign answer = valid_q[head] && ended_q[head] && drained;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid_q <= 1'b0;
+      rsp_q       <= '0;
     end else begin
       rsp_valid_q <= answer;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_q <= '0;
-    end else if (answer) begin
-      rsp_q        <= '0;
-      rsp_q.status <= answer_status;
-      rsp_q.err    <= (answer_status == RSP_ERROR) ? answer_err : ERR_NONE;
-      if (answer_status == RSP_STOPPED && store_q && wr_state.cut) begin
-        rsp_q.next <= {wr_state.row, wr_state.offset};
-      end else if (answer_status == RSP_STOPPED) begin
-        rsp_q.next <= {agen_pos_row, agen_pos_offset};
+      if (answer) begin
+        rsp_q        <= '0;
+        rsp_q.status <= answer_status;
+        rsp_q.err    <= err_q[head];
+        if (answer_status == RSP_STOPPED) begin
+          rsp_q.next <= next_q[head];
+        end
       end
     end
   end
 
-  assign dma_cp_rsp_valid = rsp_valid_q;
-  assign dma_cp_rsp       = rsp_q;
+  assign rsp_valid = rsp_valid_q;
+  assign rsp       = rsp_q;
 
-  // STATE
-  // Nothing is taken until the first clock edge after reset.
-  logic live_q;
-
+  // RING POINTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= 1'b0;
+      head_q <= 1'b0;
+      tail_q <= 1'b0;
+      iss_q  <= 1'b0;
     end else begin
       live_q <= 1'b1;
+      if (answer) head_q <= !head_q;
+      if (op_accept) begin
+        tail_q <= !tail_q;
+        iss_q  <= tail_q;
+      end
     end
   end
 
+  // RECORDS
+  logic resp_live;
+
+  assign resp_live = resp && (orphan_q == '0);
+
+  for (genvar r = 0; r < 2; r++) begin : g_rec
+    logic take;
+    logic leave;
+    logic sent;
+    logic back;
+    logic acked;
+
+    assign take  = op_accept && (tail_q == 1'(r));
+    assign leave = answer && (head_q == 1'(r));
+    assign sent  = issue && (iss_q == 1'(r));
+    assign back  = done && (done_tag == 1'(r));
+    assign acked = resp_live && (resp_tag == 1'(r));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q[r]   <= 1'b0;
+        ended_q[r]   <= 1'b0;
+        stopped_q[r] <= 1'b0;
+        rec_cls_q[r] <= CLS_TRAIN;
+        err_q[r]     <= ERR_NONE;
+        next_q[r]    <= '0;
+      end else if (take) begin
+        valid_q[r]   <= 1'b1;
+        ended_q[r]   <= 1'b0;
+        stopped_q[r] <= 1'b0;
+        rec_cls_q[r] <= cp_op.cls;
+        err_q[r]     <= ERR_NONE;
+        next_q[r]    <= '0;
+      end else if (leave) begin
+        valid_q[r] <= 1'b0;
+      end else begin
+        if (iss_end && iss_q == 1'(r)) begin
+          ended_q[r]   <= 1'b1;
+          stopped_q[r] <= iss_stopped;
+          next_q[r]    <= iss_next;
+        end
+        if (err_q[r] == ERR_NONE && valid_q[r]) begin
+          if (iss_end && iss_q == 1'(r) && iss_err != ERR_NONE) begin
+            err_q[r] <= iss_err;
+          end else if (fail && fail_tag == 1'(r)) begin
+            err_q[r] <= ERR_RD_RESP;
+          end else if (acked && resp_err) begin
+            err_q[r] <= ERR_WR_RESP;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_q[r]  <= '0;
+        bresp_q[r] <= '0;
+      end else if (take || leave) begin
+        open_q[r]  <= '0;
+        bresp_q[r] <= '0;
+      end else begin
+        if (sent != back) open_q[r] <= sent ? open_q[r] + 1'b1 : open_q[r] - 1'b1;
+        if (STORE && (sent != acked)) bresp_q[r] <= sent ? bresp_q[r] + 1'b1 : bresp_q[r] - 1'b1;
+      end
+    end
+  end
+
+  // A stopped or failed store answers before its B responses, which then
+  // come back ahead of every later burst because B keeps AW order.
+  logic [BURST_COUNT_W-1:0] left_behind;
+
+  assign left_behind = (STORE && answer) ?
+      bresp_q[head] - BURST_COUNT_W'(resp_live && resp_tag == head) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      orphan_q <= '0;
+    end else begin
+      orphan_q <= orphan_q - BURST_COUNT_W'(resp && orphan_q != '0) + left_behind;
+    end
+  end
+
+  // STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= S_IDLE;
-    end else if (answer) begin
+    end else if (iss_end) begin
       state_q <= S_IDLE;
     end else begin
       case (state_q)
@@ -303,8 +385,8 @@ module snr_dma_op
         S_MULTIPLY: state_q <= S_SUM;
         S_SUM: state_q <= S_CHECK;
         S_CHECK: state_q <= S_TT_REQ;
-        S_TT_REQ: if (tt_dma_req_ready) state_q <= S_TT_WAIT;
-        S_TT_WAIT: if (tt_dma_rsp_valid) state_q <= S_ADDRESS;
+        S_TT_REQ: if (tt_req_ready) state_q <= S_TT_WAIT;
+        S_TT_WAIT: if (tt_rsp_valid) state_q <= S_ADDRESS;
         S_ADDRESS: state_q <= S_START;
         S_START: state_q <= S_RUN;
         default: state_q <= state_q;
@@ -316,12 +398,11 @@ module snr_dma_op
   always_ff @(posedge clk) begin
     if (op_accept) begin
       op_q           <= op_in;
-      store_q        <= (cp_dma_op.op.hdr.subop == DMA_STORE);
-      cls_q          <= cp_dma_op.cls;
-      start_row_q    <= cp_dma_op.start[31:16];
-      start_offset_q <= cp_dma_op.start[15:0];
-      win_base_q     <= cp_dma_op.win_base;
-      win_limit_q    <= cp_dma_op.win_limit;
+      cls_q          <= cp_op.cls;
+      start_row_q    <= cp_op.start[31:16];
+      start_offset_q <= cp_op.start[15:0];
+      win_base_q     <= cp_op.win_base;
+      win_limit_q    <= cp_op.win_limit;
       absolute_q     <= !op_in.mflags[DMA_MF_ENTRY];
     end
   end
@@ -330,7 +411,7 @@ module snr_dma_op
 
   always_ff @(posedge clk) begin
     if (op_accept) begin
-      subop_bad_q <= (cp_dma_op.op.hdr.subop != DMA_LOAD) && (cp_dma_op.op.hdr.subop != DMA_STORE);
+      subop_bad_q <= (cp_op.op.hdr.subop != (STORE ? DMA_STORE : DMA_LOAD));
     end
   end
 
@@ -364,22 +445,22 @@ module snr_dma_op
     if (state_q == S_CHECK) begin
       tt_req_q.entry    <= op_q.entry[TT_IDX_W-1:0];
       tt_req_q.cls      <= cls_q;
-      tt_req_q.write    <= store_q;
+      tt_req_q.write    <= STORE;
       tt_req_q.absolute <= absolute_q;
       tt_req_q.offset   <= (op_q.mem_offset[63:AXI_AW] != '0) ? '1 : op_q.mem_offset[AXI_AW-1:0];
       tt_req_q.length   <= (foot_q[FOOT_W-1:AXI_AW] != '0) ? '1 : foot_q[AXI_AW-1:0];
     end
   end
 
-  assign dma_tt_req_valid = (state_q == S_TT_REQ);
-  assign dma_tt_req       = tt_req_q;
+  assign tt_req_valid = (state_q == S_TT_REQ);
+  assign tt_req       = tt_req_q;
 
   // START POSITION
   logic [AXI_AW-1:0] row_addr_q;
 
   always_ff @(posedge clk) begin
-    if (state_q == S_TT_WAIT && tt_dma_rsp_valid) begin
-      base_q <= tt_dma_rsp.addr;
+    if (state_q == S_TT_WAIT && tt_rsp_valid) begin
+      base_q <= tt_rsp.addr;
     end
   end
 
@@ -390,8 +471,9 @@ module snr_dma_op
   end
 
   assign agen_load = (state_q == S_START);
-  assign agen_clear = answer;
+  assign agen_clear = iss_end;
   assign agen_cls = cls_q;
+  assign agen_tag = iss_q;
   assign agen_rows = op_q.rows;
   assign agen_row_bytes = op_q.row_bytes[ROW_BYTES_W-1:0];
   assign agen_mem_pitch = op_q.mem_pitch;
@@ -403,18 +485,14 @@ module snr_dma_op
   assign agen_start_line      = SPAD_LINE_W'(row_line_q) +
                                 SPAD_LINE_W'(start_offset_q[15:LINE_OFFSET_W]);
   assign agen_start_next_line = SPAD_LINE_W'(row_line_q) + op_q.spad_pitch;
-  assign agen_stop = stop_q;
-  assign agen_halt = (err_q != ERR_NONE);
-
-  assign op_store = store_q;
+  assign agen_stop = stop_q[cls_q] || kill_q;
+  assign agen_halt = halted;
   assign op_begin = op_accept;
-  assign op_end = answer;
-  assign dma_cp_op_ready = live_q && (state_q == S_IDLE);
-  assign dma_cp_busy = (state_q != S_IDLE);
 
   logic unused_op;
-  assign unused_op = ^{op_q.rsvd, op_q.rsvd7, op_q.arg, op_q.mflags[7:1], cp_dma_op.op.hdr.opcode,
-                       cp_dma_op.op.hdr.wait_mask, cp_dma_op.op.hdr.flags, cp_dma_op.ctx,
-                       row_line_q[LINE_SUM_W-1:SPAD_LINE_W], skip_q[SKIP_W-1:AXI_AW]};
+  assign unused_op = ^{op_q.rsvd, op_q.rsvd7, op_q.arg, op_q.mflags[7:1], cp_op.op.hdr.opcode,
+                       cp_op.op.hdr.wait_mask, cp_op.op.hdr.flags, cp_op.ctx,
+                       row_line_q[LINE_SUM_W-1:SPAD_LINE_W], skip_q[SKIP_W-1:AXI_AW],
+                       wr_state, line_busy, resp_err, fail_tag};
 
 endmodule

@@ -37,6 +37,7 @@ package snr_dma_pkg;
     logic [BURST_LINES_W-1:0] lines;    // lines touched minus one
     logic                     row_end;  // the last beat ends a row
     logic [TAIL_W-1:0]        tail;     // bytes in a row-end beat, 0 for all
+    logic                     tag;      // op record of the engine that sent it
   } dma_burst_t;
 
   // What the data channel needs of a burst, kept from address to last beat.
@@ -48,6 +49,7 @@ package snr_dma_pkg;
     logic [QUARTER_W-1:0] quarter;
     logic                 row_end;
     logic [TAIL_W-1:0]    tail;
+    logic                 tag;
   } dma_track_t;
 
   typedef struct packed {
@@ -58,6 +60,7 @@ package snr_dma_pkg;
   typedef struct packed {
     job_class_e cls;
     logic       ctl;  // status write of the control port
+    logic       tag;
   } dma_resp_tag_t;
 
   // A store burst waiting for an AW slot, with the op position it starts at.

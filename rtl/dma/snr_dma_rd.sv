@@ -42,11 +42,13 @@ module snr_dma_rd
     output logic                 data_beat,
     output logic                 data_last,
     output logic                 data_err,
+    output logic                 data_tag,
+    output logic [          1:0] data_line_busy,
     output logic                 ctl_last,
     output logic                 ctl_err,
     output logic [          1:0] class_err,
     output logic [          1:0] class_pending,
-    output logic                 spad_w_idle,
+    output logic                 ctl_lines_idle,
     output logic [LINE_BITS-1:0] ctl_line
 );
 
@@ -114,6 +116,7 @@ module snr_dma_rd
     track.quarter = chosen.quarter;
     track.row_end = chosen.row_end;
     track.tail    = chosen.tail;
+    track.tag     = chosen.tag;
   end
 
   snr_fifo #(
@@ -224,17 +227,19 @@ module snr_dma_rd
   end
 
   // SCRATCHPAD WRITES
-  // The class of every queued line rides with it, so one class's lines
-  // never hold the other class pending.
+  // The class, kind and op record of every queued line ride with it, so
+  // lines of one op never hold another op or class pending.
   typedef struct packed {
     job_class_e cls;
+    logic       data;
+    logic       tag;
     spad_req_t  req;
   } spad_entry_t;
 
-  spad_req_t                              spad_req;
-  spad_entry_t                            spad_in;
-  spad_entry_t                            spad_out;
-  logic      [$clog2(SPAD_W_DEPTH+1)-1:0] spad_count;
+  spad_req_t                                spad_req;
+  spad_entry_t                              spad_in;
+  spad_entry_t                              spad_out;
+  logic        [$clog2(SPAD_W_DEPTH+1)-1:0] spad_count;
 
   always_comb begin
     spad_req       = '0;
@@ -244,7 +249,12 @@ module snr_dma_rd
     spad_req.data  = line_data;
   end
 
-  assign spad_in = '{cls: head.cls, req: spad_req};
+  assign spad_in = '{
+          cls: head.cls,
+          data: (head.kind == KIND_DATA),
+          tag: head.tag,
+          req: spad_req
+      };
 
   snr_fifo #(
       .DEPTH(SPAD_W_DEPTH),
@@ -263,18 +273,45 @@ module snr_dma_rd
 
   assign dma_spad_w_req = spad_out.req;
 
-  assign spad_w_idle = (spad_count == '0);
-
   localparam int unsigned SPAD_COUNT_W = $clog2(SPAD_W_DEPTH + 1);
 
   logic spad_pop;
 
   assign spad_pop = dma_spad_w_req_valid && spad_dma_w_req_ready;
 
+  // LINES PER OWNER
+  // Index 0 and 1 count the data lines of each load record, 2 the control lines.
+  logic [SPAD_COUNT_W-1:0] owner_count_q[3];
+
+  for (genvar o = 0; o < 3; o++) begin : g_owner
+    logic owner_push;
+    logic owner_pop;
+
+    if (o < 2) begin : g_data
+      assign owner_push = r_take && emit && (head.kind == KIND_DATA) && (head.tag == 1'(o));
+      assign owner_pop  = spad_pop && spad_out.data && (spad_out.tag == 1'(o));
+    end else begin : g_ctl
+      assign owner_push = r_take && emit && (head.kind != KIND_DATA);
+      assign owner_pop  = spad_pop && !spad_out.data;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owner_count_q[o] <= '0;
+      end else if (owner_push != owner_pop) begin
+        owner_count_q[o] <= owner_push ? owner_count_q[o] + 1'b1 : owner_count_q[o] - 1'b1;
+      end
+    end
+  end
+
+  assign data_line_busy = {owner_count_q[1] != '0, owner_count_q[0] != '0};
+  assign ctl_lines_idle = (owner_count_q[2] == '0);
+
   // EVENTS
   assign data_beat = r_take && (head.kind == KIND_DATA);
   assign data_last = data_beat && last;
   assign data_err = data_beat && resp_err;
+  assign data_tag = head.tag;
   assign ctl_last = r_take && last && (head.kind != KIND_DATA);
   assign ctl_err = r_take && resp_err && (head.kind != KIND_DATA);
 
@@ -323,6 +360,6 @@ module snr_dma_rd
   // Responses come back in order on ID 0, so the ID and RLAST carry nothing
   // that the tracking queue does not already hold.
   logic unused_r;
-  assign unused_r = ^{m_axi_rid, m_axi_rlast, m_axi_rresp[0], chosen.lines, track_count};
+  assign unused_r = ^{m_axi_rid, m_axi_rlast, m_axi_rresp[0], chosen.lines, track_count, spad_count};
 
 endmodule

@@ -49,19 +49,21 @@ module snr_dma_wr
 
     // OP TRACKING
     input  logic          op_begin,
-    input  logic          op_end,
     output dma_wr_state_t state,
 
     // EVENTS
-    output logic                     data_issue,
-    output logic                     data_beat,
-    output logic                     data_last,
-    output logic                     op_resp,
-    output logic                     op_resp_err,
-    output logic                     ctl_resp,
-    output logic                     ctl_resp_err,
-    output logic [              1:0] class_err,
-    output logic [BURST_COUNT_W-1:0] class_count [2]
+    output logic                           data_issue,
+    output job_class_e                     data_issue_cls,
+    output logic                           data_beat,
+    output logic                           data_last,
+    output logic                           data_tag,
+    output logic                           data_resp,
+    output logic                           data_resp_tag,
+    output logic                           data_resp_err,
+    output logic                           ctl_resp,
+    output logic                           ctl_resp_err,
+    output logic       [              1:0] class_err,
+    output logic       [BURST_COUNT_W-1:0] class_count   [2]
 );
 
   localparam int unsigned LINE_DEPTH = 8;
@@ -152,12 +154,13 @@ module snr_dma_wr
   // The status write goes ahead of data bursts. The tag and W command
   // queues are pushed when a burst enters the AW register, so W never waits
   // for AWREADY.
-  assign aw_free    = (!aw_valid_q || m_axi_awready) && tag_in_ready && wcmd_in_ready;
-  assign ctl_take   = aw_free && ctl_valid;
-  assign pend_pop   = aw_free && !ctl_valid && pend_valid && !cut_q && !(hold && pend_unit);
-  assign issue      = ctl_take || pend_pop;
-  assign chosen     = ctl_valid ? ctl_burst : pend.burst;
-  assign data_issue = pend_pop;
+  assign aw_free        = (!aw_valid_q || m_axi_awready) && tag_in_ready && wcmd_in_ready;
+  assign ctl_take       = aw_free && ctl_valid;
+  assign pend_pop       = aw_free && !ctl_valid && pend_valid && !cut_q && !(hold && pend_unit);
+  assign issue          = ctl_take || pend_pop;
+  assign chosen         = ctl_valid ? ctl_burst : pend.burst;
+  assign data_issue     = pend_pop;
+  assign data_issue_cls = pend.burst.cls;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,6 +203,7 @@ module snr_dma_wr
 
   assign tag_in.cls = chosen.cls;
   assign tag_in.ctl = ctl_take;
+  assign tag_in.tag = chosen.tag;
 
   snr_fifo #(
       .DEPTH(MAX_BURSTS),
@@ -241,32 +245,12 @@ module snr_dma_wr
     assign class_err[c]   = b_take && b_err && (tag.cls == job_class_e'(c));
   end
 
-  // RESPONSES OF THE CURRENT OP
-  // Responses come in AW order, so the responses still owed when an op
-  // starts all belong to older ops or the control port.
-  logic                     tracking_q;
-  logic [BURST_COUNT_W-1:0] older_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tracking_q <= 1'b0;
-      older_q    <= '0;
-    end else begin
-      if (op_begin || op_end) begin
-        tracking_q <= op_begin;
-      end
-      if (op_begin) begin
-        older_q <= tag_count - BURST_COUNT_W'(b_take);
-      end else if (b_take && older_q != '0) begin
-        older_q <= older_q - 1'b1;
-      end
-    end
-  end
-
-  assign op_resp      = b_take && !tag.ctl && tracking_q && (older_q == '0);
-  assign op_resp_err  = op_resp && b_err;
-  assign ctl_resp     = b_take && tag.ctl;
-  assign ctl_resp_err = ctl_resp && b_err;
+  // RESPONSES
+  assign data_resp     = b_take && !tag.ctl;
+  assign data_resp_tag = tag.tag;
+  assign data_resp_err = data_resp && b_err;
+  assign ctl_resp      = b_take && tag.ctl;
+  assign ctl_resp_err  = ctl_resp && b_err;
 
   // LINE READS
   dma_line_cmd_t lcmd_in;
@@ -366,6 +350,7 @@ module snr_dma_wr
     track.quarter = chosen.quarter;
     track.row_end = chosen.row_end;
     track.tail    = chosen.tail;
+    track.tag     = chosen.tag;
   end
 
   snr_fifo #(
@@ -414,6 +399,7 @@ module snr_dma_wr
   // W OUTPUT REGISTER
   logic w_valid_q;
   logic w_data_kind_q;
+  logic w_tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -429,17 +415,20 @@ module snr_dma_wr
       m_axi_wstrb   <= '0;
       m_axi_wlast   <= 1'b0;
       w_data_kind_q <= 1'b0;
+      w_tag_q       <= 1'b0;
     end else if (w_load) begin
       m_axi_wdata   <= beat_data;
       m_axi_wstrb   <= beat_strb;
       m_axi_wlast   <= last;
       w_data_kind_q <= !status;
+      w_tag_q       <= wcmd.tag;
     end
   end
 
   assign m_axi_wvalid = w_valid_q;
   assign data_beat    = m_axi_wvalid && m_axi_wready && w_data_kind_q;
   assign data_last    = data_beat && m_axi_wlast;
+  assign data_tag     = w_tag_q;
 
   // OP STATE
   always_comb begin
@@ -452,6 +441,6 @@ module snr_dma_wr
 
   logic unused_w;
   assign unused_w = ^{m_axi_bid, m_axi_bresp[0], wcmd.cls, wcmd.line, chosen.lines, lcmd_count,
-                     line_count, line_in_ready, wcmd_count, pend_count};
+                     line_count, line_in_ready, wcmd_count, pend_count, tag_count};
 
 endmodule
