@@ -40,19 +40,50 @@ module snr_dma_chk
     input logic                 m_axi_rready,
     input logic                 m_axi_rlast,
 
-    // OP, CONTROL AND TABLE PORTS
-    input logic      cp_dma_op_valid,
-    input logic      dma_cp_op_ready,
-    input logic      dma_cp_rsp_valid,
-    input unit_rsp_t dma_cp_rsp,
-    input logic      dma_cp_busy,
-    input logic      cp_dma_ctl_valid,
-    input logic      dma_cp_ctl_ready,
-    input logic      dma_cp_ctl_rsp_valid,
-    input logic      dma_tt_req_valid,
-    input logic      tt_dma_req_ready,
-    input tt_req_t   dma_tt_req,
-    input logic      tt_dma_rsp_valid,
+    // OP PORTS
+    input logic            cp_ld_op_valid,
+    input logic            ld_cp_op_ready,
+    input unit_op_t        cp_ld_op,
+    input logic      [1:0] cp_ld_stop,
+    input logic            ld_cp_rsp_valid,
+    input unit_rsp_t       ld_cp_rsp,
+    input logic            ld_cp_busy,
+    input logic            cp_st_op_valid,
+    input logic            st_cp_op_ready,
+    input unit_op_t        cp_st_op,
+    input logic      [1:0] cp_st_stop,
+    input logic            st_cp_rsp_valid,
+    input unit_rsp_t       st_cp_rsp,
+    input logic            st_cp_busy,
+
+    // ENGINE INTERNALS
+    input logic       ld_tail,
+    input logic       ld_head,
+    input logic       ld_answer,
+    input logic       ld_issuing,
+    input logic       ld_active,
+    input logic       ld_iss,
+    input logic       ld_kill,
+    input logic [1:0] ld_ended,
+    input logic       st_tail,
+    input logic       st_head,
+    input logic       st_answer,
+    input logic       st_issuing,
+    input logic       st_active,
+    input logic       st_iss,
+    input logic       st_kill,
+    input logic [1:0] st_ended,
+    input logic       rd_data_take,
+    input logic       rd_data_tag,
+
+    // CONTROL AND TABLE PORTS
+    input logic    cp_dma_ctl_valid,
+    input logic    dma_cp_ctl_ready,
+    input logic    dma_cp_ctl_rsp_valid,
+    input logic    dma_tt_req_valid,
+    input logic    tt_dma_req_ready,
+    input tt_req_t dma_tt_req,
+    input logic    tt_dma_rsp_valid,
 
     // SCRATCHPAD
     input logic      dma_spad_r_req_valid,
@@ -72,9 +103,8 @@ module snr_dma_chk
     input logic                     line_in_ready,
 
     // STORE QUEUE
-    input logic          op_store,
-    input logic          op_answer,
     input logic          wr_data_issue,
+    input logic          wr_data_issue_tag,
     input dma_wr_state_t wr_state
 );
 
@@ -106,7 +136,8 @@ module snr_dma_chk
   // verilator lint_off SYNCASYNCNET
   a_quiet_in_reset :
   assert property (disable iff (1'b0) !rst_n |->
-                   !dma_cp_op_ready && !dma_cp_ctl_ready && !tt_dma_req_ready && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !dma_cp_rsp_valid &&
+                   !ld_cp_op_ready && !st_cp_op_ready && !dma_cp_ctl_ready && !tt_dma_req_ready && !m_axi_arvalid &&
+                   !m_axi_awvalid && !m_axi_wvalid && !ld_cp_rsp_valid && !st_cp_rsp_valid &&
                    !dma_cp_ctl_rsp_valid && !dma_spad_r_req_valid && !dma_spad_w_req_valid);
   // verilator lint_on SYNCASYNCNET
 
@@ -274,19 +305,15 @@ module snr_dma_chk
   a_rready_open :
   assert property (m_axi_rready |-> (ar_fill_q != '0) || m_axi_arvalid);
 
-  // OP PORT
-  logic ops_open_q;
+  // OP PORTS
   logic ctl_open_q;
   logic tt_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ops_open_q <= 1'b0;
       ctl_open_q <= 1'b0;
       tt_open_q  <= 1'b0;
     end else begin
-      if (cp_dma_op_valid && dma_cp_op_ready) ops_open_q <= 1'b1;
-      else if (dma_cp_rsp_valid) ops_open_q <= 1'b0;
       if (cp_dma_ctl_valid && dma_cp_ctl_ready) ctl_open_q <= 1'b1;
       else if (dma_cp_ctl_rsp_valid) ctl_open_q <= 1'b0;
       if (dma_tt_req_valid && tt_dma_req_ready) tt_open_q <= 1'b1;
@@ -294,19 +321,6 @@ module snr_dma_chk
     end
   end
 
-  a_ready_when_idle :
-  assert property (dma_cp_op_ready |-> !dma_cp_busy);
-  a_one_op :
-  assert property (ops_open_q && !dma_cp_rsp_valid |-> !dma_cp_op_ready);
-  a_rsp_needs_op :
-  assert property (dma_cp_rsp_valid |-> ops_open_q);
-  a_stop_on_line :
-  assert property (dma_cp_rsp_valid && dma_cp_rsp.status == RSP_STOPPED |->
-                   dma_cp_rsp.next[LINE_OFFSET_W-1:0] == '0);
-  a_err_code :
-  assert property (dma_cp_rsp_valid |-> (dma_cp_rsp.status == RSP_ERROR) == (dma_cp_rsp.err != ERR_NONE));
-  a_rsp_status :
-  assert property (dma_cp_rsp_valid |-> dma_cp_rsp.status != rsp_status_e'(2'd3));
   a_one_ctl :
   assert property (ctl_open_q && !dma_cp_ctl_rsp_valid |-> !dma_cp_ctl_ready);
   a_ctl_rsp_needs_req :
@@ -316,7 +330,147 @@ module snr_dma_chk
   a_tt_one :
   assert property (tt_open_q |-> !dma_tt_req_valid);
   a_tt_during_op :
-  assert property (dma_tt_req_valid |-> dma_cp_busy);
+  assert property (dma_tt_req_valid |-> ld_cp_busy || st_cp_busy);
+
+  // ENGINES
+  // Each op gets a sequence number at its handshake, kept with the record
+  // the engine put it in. Answers must come in sequence, at most two ops are
+  // held, and a stopped answer needs a stop of the op's class, or a failed
+  // op of that class ahead of it, seen while the op was issuing.
+  localparam int unsigned SEQ_W = 8;
+
+  for (genvar e = 0; e < 2; e++) begin : g_engine
+    logic            op_valid;
+    logic            op_ready;
+    unit_op_t        op;
+    logic      [1:0] stop;
+    logic            rsp_valid;
+    unit_rsp_t       rsp;
+    logic            busy;
+    logic            tail;
+    logic            head;
+    logic            answer;
+    logic            issuing;
+    logic            active;
+    logic            iss;
+    logic            kill;
+    logic      [1:0] ended;
+
+    if (e == 0) begin : g_load
+      assign op_valid  = cp_ld_op_valid;
+      assign op_ready  = ld_cp_op_ready;
+      assign op        = cp_ld_op;
+      assign stop      = cp_ld_stop;
+      assign rsp_valid = ld_cp_rsp_valid;
+      assign rsp       = ld_cp_rsp;
+      assign busy      = ld_cp_busy;
+      assign tail      = ld_tail;
+      assign head      = ld_head;
+      assign answer    = ld_answer;
+      assign issuing   = ld_issuing;
+      assign active    = ld_active;
+      assign iss       = ld_iss;
+      assign kill      = ld_kill;
+      assign ended     = ld_ended;
+    end else begin : g_store
+      assign op_valid  = cp_st_op_valid;
+      assign op_ready  = st_cp_op_ready;
+      assign op        = cp_st_op;
+      assign stop      = cp_st_stop;
+      assign rsp_valid = st_cp_rsp_valid;
+      assign rsp       = st_cp_rsp;
+      assign busy      = st_cp_busy;
+      assign tail      = st_tail;
+      assign head      = st_head;
+      assign answer    = st_answer;
+      assign issuing   = st_issuing;
+      assign active    = st_active;
+      assign iss       = st_iss;
+      assign kill      = st_kill;
+      assign ended     = st_ended;
+    end
+
+    logic                   accept;
+    logic       [      1:0] held_q;  // handshakes not yet answered on the port
+    logic       [SEQ_W-1:0] in_seq_q;
+    logic       [SEQ_W-1:0] out_seq_q;
+    logic       [SEQ_W-1:0] seq_q                                               [2];
+    job_class_e             cls_q                                               [2];
+    logic                   saw_q                                               [2];
+    logic                   answered_q;
+    logic                   answered_saw_q;
+    logic       [     31:0] start_q                                             [2];
+    logic       [      1:0] stop_q;  // the engines sample the stop a cycle late
+
+    assign accept = op_valid && op_ready;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q         <= '0;
+        in_seq_q       <= '0;
+        out_seq_q      <= '0;
+        answered_q     <= 1'b0;
+        answered_saw_q <= 1'b0;
+        stop_q         <= '0;
+        for (int r = 0; r < 2; r++) begin
+          seq_q[r]   <= '0;
+          cls_q[r]   <= CLS_TRAIN;
+          saw_q[r]   <= 1'b0;
+          start_q[r] <= '0;
+        end
+      end else begin
+        held_q <= held_q + 2'(accept) - 2'(rsp_valid);
+        if (accept) begin
+          in_seq_q      <= in_seq_q + 1'b1;
+          seq_q[tail]   <= in_seq_q;
+          cls_q[tail]   <= op.cls;
+          saw_q[tail]   <= 1'b0;
+          start_q[tail] <= op.start;
+        end
+        stop_q <= stop;
+        if (active && (stop_q[cls_q[iss]] || kill)) saw_q[iss] <= 1'b1;
+        if (answer) out_seq_q <= out_seq_q + 1'b1;
+        answered_q <= answer;
+        if (answer) answered_saw_q <= saw_q[head];
+      end
+    end
+
+    a_ready_below_two :
+    assert property (op_ready |-> held_q < 2'd2 || rsp_valid);
+    a_held_at_most_two :
+    assert property (held_q <= 2'd2);
+    a_rsp_needs_op :
+    assert property (rsp_valid |-> held_q != '0);
+    a_busy_when_held :
+    assert property (held_q > 2'(rsp_valid) |-> busy);
+    a_answer_in_order :
+    assert property (answer |-> seq_q[head] == out_seq_q);
+    a_answer_is_port :
+    assert property (answered_q == rsp_valid);
+    a_stop_needs_stop :
+    assert property (rsp_valid && rsp.status == RSP_STOPPED |-> answered_saw_q);
+    a_stop_on_line :
+    assert property (rsp_valid && rsp.status == RSP_STOPPED |-> rsp.next[LINE_OFFSET_W-1:0] == '0);
+    a_err_code :
+    assert property (rsp_valid |-> (rsp.status == RSP_ERROR) == (rsp.err != ERR_NONE));
+    a_rsp_status :
+    assert property (rsp_valid |-> rsp.status != rsp_status_e'(2'd3));
+
+    c_two_held :
+    cover property (held_q == 2'd2);
+    c_stopped :
+    cover property (rsp_valid && rsp.status == RSP_STOPPED);
+
+    logic unused_engine;
+    assign unused_engine = ^{ended, start_q[0], start_q[1], rsp.ctx, rsp.sat, op, issuing};
+  end
+
+  // No burst leaves for a record whose issue has ended, so nothing follows a stop point.
+  a_load_burst_of_issuing :
+  assert property (rd_data_take |-> rd_data_tag == ld_iss && ld_issuing && !ld_ended[rd_data_tag]);
+  a_store_burst_of_issuing :
+  assert property (wr_data_issue |-> wr_data_issue_tag == st_iss && st_issuing &&
+                   !st_ended[wr_data_issue_tag]);
 
   // SCRATCHPAD
   logic [3:0] spad_reads_q;
@@ -349,7 +503,7 @@ module snr_dma_chk
   a_cut_on_line :
   assert property (wr_state.cut |-> wr_state.offset[LINE_OFFSET_W-1:0] == '0);
   a_store_answer_settled :
-  assert property (op_answer && op_store |-> wr_state.settled);
+  assert property (st_answer |-> wr_state.settled || st_issuing);
 
   // STATISTICS
   // Beats and data bursts are events of their own handshake cycle.
@@ -361,17 +515,17 @@ module snr_dma_chk
   assert property ((dma_cp_data_burst != '0) |-> (ar_hs || aw_hs));
 
   logic unused_rsp;
-  assign unused_rsp = ^{dma_cp_rsp.ctx, dma_cp_rsp.sat, wr_state.row};
+  assign unused_rsp = ^{wr_state.row};
 
   // COVERAGE
   c_reads_full :
   cover property (reads_open_q == OPEN_W'(MAX_BURSTS));
   c_writes_full :
   cover property (writes_open_q == OPEN_W'(MAX_BURSTS));
-  c_stopped :
-  cover property (dma_cp_rsp_valid && dma_cp_rsp.status == RSP_STOPPED);
   c_store_cut :
-  cover property (dma_cp_rsp_valid && dma_cp_rsp.status == RSP_STOPPED && wr_state.cut);
+  cover property (wr_state.cut && wr_state.settled);
+  c_full_duplex :
+  cover property (ar_hs && aw_hs);
   c_ar_at_page_end :
   cover property (ar_hs && (13'(m_axi_araddr[11:0]) + 13'({m_axi_arlen[4:0] + 5'd1, 4'h0})) == 13'h1000);
 
@@ -412,11 +566,38 @@ bind snr_dma snr_dma_chk u_snr_dma_chk (
     .m_axi_rvalid        (m_axi_rvalid),
     .m_axi_rready        (m_axi_rready),
     .m_axi_rlast         (m_axi_rlast),
-    .cp_dma_op_valid     (cp_dma_op_valid),
-    .dma_cp_op_ready     (dma_cp_op_ready),
-    .dma_cp_rsp_valid    (dma_cp_rsp_valid),
-    .dma_cp_rsp          (dma_cp_rsp),
-    .dma_cp_busy         (dma_cp_busy),
+    .cp_ld_op_valid      (cp_ld_op_valid),
+    .ld_cp_op_ready      (ld_cp_op_ready),
+    .cp_ld_op            (cp_ld_op),
+    .cp_ld_stop          (cp_ld_stop),
+    .ld_cp_rsp_valid     (ld_cp_rsp_valid),
+    .ld_cp_rsp           (ld_cp_rsp),
+    .ld_cp_busy          (ld_cp_busy),
+    .cp_st_op_valid      (cp_st_op_valid),
+    .st_cp_op_ready      (st_cp_op_ready),
+    .cp_st_op            (cp_st_op),
+    .cp_st_stop          (cp_st_stop),
+    .st_cp_rsp_valid     (st_cp_rsp_valid),
+    .st_cp_rsp           (st_cp_rsp),
+    .st_cp_busy          (st_cp_busy),
+    .ld_tail             (u_load_op.tail_q),
+    .ld_head             (u_load_op.head_q),
+    .ld_answer           (u_load_op.answer),
+    .ld_issuing          (u_load_op.state_q == u_load_op.S_RUN),
+    .ld_active           (u_load_op.state_q != u_load_op.S_IDLE),
+    .ld_iss              (u_load_op.iss_q),
+    .ld_kill             (u_load_op.kill_q),
+    .ld_ended            ({u_load_op.ended_q[1], u_load_op.ended_q[0]}),
+    .st_tail             (u_store_op.tail_q),
+    .st_head             (u_store_op.head_q),
+    .st_answer           (u_store_op.answer),
+    .st_issuing          (u_store_op.state_q == u_store_op.S_RUN),
+    .st_active           (u_store_op.state_q != u_store_op.S_IDLE),
+    .st_iss              (u_store_op.iss_q),
+    .st_kill             (u_store_op.kill_q),
+    .st_ended            ({u_store_op.ended_q[1], u_store_op.ended_q[0]}),
+    .rd_data_take        (rd_data_take),
+    .rd_data_tag         (load_agen_burst.tag),
     .cp_dma_ctl_valid    (cp_dma_ctl_valid),
     .dma_cp_ctl_ready    (dma_cp_ctl_ready),
     .dma_cp_ctl_rsp_valid(dma_cp_ctl_rsp_valid),
@@ -437,8 +618,7 @@ bind snr_dma snr_dma_chk u_snr_dma_chk (
     .dma_cp_st_beat      (dma_cp_st_beat),
     .dma_cp_data_burst   (dma_cp_data_burst),
     .line_in_ready       (u_wr.line_in_ready),
-    .op_store            (op_store),
-    .op_answer           (u_op.answer),
     .wr_data_issue       (wr_data_issue),
+    .wr_data_issue_tag   (u_wr.pend.burst.tag),
     .wr_state            (wr_state)
 );
