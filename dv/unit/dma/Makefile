@@ -10,6 +10,7 @@ SOURCES := \
   $(RTL)/snr_lint.vlt \
   $(RTL)/common/snr_pkg.sv \
   $(RTL)/common/snr_fifo.sv \
+  $(RTL)/common/snr_rr_arb.sv \
   $(RTL)/dma/snr_dma_pkg.sv \
   $(RTL)/dma/snr_dma_agen.sv \
   $(RTL)/dma/snr_dma_op.sv \
@@ -20,6 +21,7 @@ SOURCES := \
   $(RTL)/tvt/snr_tvt_scan.sv \
   $(RTL)/tvt/snr_tvt.sv \
   $(RTL)/check/snr_fifo_chk.sv \
+  $(RTL)/check/snr_rr_arb_chk.sv \
   $(RTL)/check/snr_dma_chk.sv \
   $(RTL)/check/snr_tvt_chk.sv \
   tb_dma_top.sv

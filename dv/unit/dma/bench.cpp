@@ -112,6 +112,7 @@ void Bench::sample_monitors() {
 
   // AR, attributed by address to the open control request or the op
   const bool ar_new = t.m_axi_arvalid && !ar_held_;
+  if (ar_new) ar_cls_ = port_[0].run_cls;
   if (ar_new && !first_ar_seen_ && !ctl_read_addr(t.m_axi_araddr) && op_accept_cycle_ != 0) {
     first_ar_seen_ = true;
     first_ar_latency = cycle - op_accept_cycle_;
@@ -130,9 +131,9 @@ void Bench::sample_monitors() {
       data_ar.push_back({t.m_axi_araddr, beats});
       data_r_beats_open += beats;
       ++data_bursts_since_op;
-      want_data_burst |= 1u << run_cls_;
+      want_data_burst |= 1u << ar_cls_;
     }
-    ar_order_.push_back({!is_ctl, beats, is_ctl ? ctl_.cls : op_cls_});
+    ar_order_.push_back({!is_ctl, beats, is_ctl ? ctl_.cls : ar_cls_});
   }
   ar_held_ = t.m_axi_arvalid && !t.m_axi_arready;
 
@@ -151,12 +152,12 @@ void Bench::sample_monitors() {
   int new_cls = -1;
   if (aw_new) {
     const bool status = ctl_write_addr(t.m_axi_awaddr, t.m_axi_awlen & 0xFF);
-    new_cls = status ? ctl_.cls : op_cls_;
+    new_cls = status ? ctl_.cls : port_[1].run_cls;
     aw_order_.push_back({!status, (t.m_axi_awlen & 0xFFu) + 1, static_cast<uint8_t>(new_cls)});
     if (!status) data_aw.push_back({t.m_axi_awaddr, (t.m_axi_awlen & 0xFFu) + 1});
     if (!status && ctl_accepted_ && !ctl_aw_seen) ++data_aw_after_ctl;
     if (status) ctl_aw_seen = true;
-    aw_run_cls_ = run_cls_;
+    aw_run_cls_ = port_[1].run_cls;
   }
   if (t.m_axi_awvalid && t.m_axi_awready && !ctl_write_addr(t.m_axi_awaddr, t.m_axi_awlen & 0xFF)) {
     ++data_bursts_since_op;
@@ -203,8 +204,9 @@ void Bench::sample_monitors() {
   if (t.st_beat) ++beat_pulses_;
 
   // A new op sends nothing in the cycle it is taken, and the op before it
-  // has presented every burst by then.
-  if (t.op_valid && t.op_ready) run_cls_ = t.op_cls;
+  // on its engine has presented every burst by then.
+  if (t.ld_op_valid && t.ld_op_ready) port_[0].run_cls = t.ld_op_cls;
+  if (t.st_op_valid && t.st_op_ready) port_[1].run_cls = t.st_op_cls;
 }
 
 void Bench::tick(unsigned cycles) {
@@ -229,11 +231,13 @@ void Bench::tick(unsigned cycles) {
     t.rst_n = rst_n_;
     t.flag_clear |= hold_clear;
 
-    // STOP PLAN
-    if (op_open_ && plan_.mode != StopPlan::kNever) {
-      const bool due = plan_.mode == StopPlan::kAfterBursts ? data_bursts_since_op >= plan_.count
-                                                            : cycle - op_accept_cycle_ >= plan_.count;
-      if (due && op_accept_cycle_ != 0) t.stop = 1;
+    // STOP PLANS
+    for (unsigned e = 0; e < 2; ++e) {
+      Port& port = port_[e];
+      if (!port.plan_live || port.plan.mode == StopPlan::kNever || port.plan_accept == 0) continue;
+      const bool due = port.plan.mode == StopPlan::kAfterBursts ? data_bursts_since_op >= port.plan.count
+                                                                : cycle - port.plan_accept >= port.plan.count;
+      if (due) (e == 0 ? t.ld_stop : t.st_stop) |= 1u << port.plan_cls;
     }
 
     t.clk = 0;
@@ -271,20 +275,26 @@ void Bench::tick(unsigned cycles) {
     sample_monitors();
     const Spad::Sample spad_sample = Spad::sample(t);
 
-    const bool op_take = t.op_valid && t.op_ready && rst_n_;
+    const bool op_take[2] = {t.ld_op_valid && t.ld_op_ready && rst_n_, t.st_op_valid && t.st_op_ready && rst_n_};
     const bool ctl_take = t.ctl_valid && t.ctl_ready && rst_n_;
-    if (rst_n_ && t.rsp_valid) {
-      EXPECT(op_open_, "op response with no op open");
-      EXPECT(!rsp_ready_, "second op response before the first was taken");
-      rsp_ready_ = true;
-      rsp_.status = t.rsp_status;
-      rsp_.err = t.rsp_err;
-      rsp_.next = t.rsp_next;
-      op_open_ = op_behind_;
-      if (op_behind_) {
-        plan_ = StopPlan{};
-        data_bursts_since_op = 0;
-        op_cls_ = static_cast<uint8_t>(t.op_cls);
+    for (unsigned e = 0; e < 2; ++e) {
+      const bool valid = e == 0 ? t.ld_rsp_valid : t.st_rsp_valid;
+      if (!rst_n_ || !valid) continue;
+      Port& port = port_[e];
+      EXPECT(!port.held.empty(), "engine %u answered with no op held", e);
+      Rsp rsp;
+      rsp.status = e == 0 ? t.ld_rsp_status : t.st_rsp_status;
+      rsp.err = e == 0 ? t.ld_rsp_err : t.st_rsp_err;
+      rsp.next = e == 0 ? t.ld_rsp_next : t.st_rsp_next;
+      answers_.push_back({e, rsp});
+      port.held.pop_front();
+      port.answer_cycle = cycle;
+      if (port.plan_live) {
+        if (port.plan_ahead == 0) {
+          port.plan_live = false;
+        } else {
+          --port.plan_ahead;
+        }
       }
     }
     if (rst_n_ && t.ctl_rsp_valid) {
@@ -311,8 +321,16 @@ void Bench::tick(unsigned cycles) {
     ++cycle;
 
     // DRIVERS
-    if (op_take) {
-      t.op_valid = 0;
+    for (unsigned e = 0; e < 2; ++e) {
+      if (!op_take[e]) continue;
+      Port& port = port_[e];
+      (e == 0 ? t.ld_op_valid : t.st_op_valid) = 0;
+      port.presenting = false;
+      port.held.push_back(port.presented_cls);
+      port.accept_cycle = cycle - 1;
+      if (port.plan_live && port.plan_ahead == port.held.size() - 1 && port.plan_accept == 0) {
+        port.plan_accept = cycle - 1;
+      }
       op_accept_cycle_ = cycle - 1;
     }
     if (ctl_take) {
@@ -320,10 +338,11 @@ void Bench::tick(unsigned cycles) {
       ctl_accept_cycle = cycle - 1;
       ctl_accepted_ = true;
     }
-    if (!op_open_) t.stop = 0;
-    if (op_behind_ && rsp_ready_) {
-      t.stop = 0;
-      op_behind_ = false;
+    if (!manual_stop_) {
+      for (unsigned e = 0; e < 2; ++e) {
+        const Port& port = port_[e];
+        if (port.held.empty() && !port.presenting) (e == 0 ? t.ld_stop : t.st_stop) = 0;
+      }
     }
     t.prog_valid = 0;
     t.pin = 0;
@@ -338,9 +357,12 @@ void Bench::tick(unsigned cycles) {
 
 void Bench::reset(unsigned cycles) {
   Vtb_dma_top& t = *top;
-  t.op_valid = 0;
+  t.ld_op_valid = 0;
+  t.st_op_valid = 0;
   t.ctl_valid = 0;
-  t.stop = 0;
+  t.ld_stop = 0;
+  t.st_stop = 0;
+  manual_stop_ = false;
   t.prog_valid = 0;
   t.pin = 0;
   t.commit = 0;
@@ -349,15 +371,15 @@ void Bench::reset(unsigned cycles) {
   rst_n_ = false;
   for (unsigned i = 0; i < cycles; ++i) {
     tick();
-    EXPECT(!t.op_ready && !t.ctl_ready && !t.m_axi_arvalid && !t.m_axi_awvalid && !t.m_axi_wvalid &&
-               !t.rsp_valid && !t.ctl_rsp_valid &&
+    EXPECT(!t.ld_op_ready && !t.st_op_ready && !t.ctl_ready && !t.m_axi_arvalid && !t.m_axi_awvalid &&
+               !t.m_axi_wvalid && !t.ld_rsp_valid && !t.st_rsp_valid && !t.ctl_rsp_valid &&
                !t.spad_r_valid && !t.spad_w_valid && !t.prog_done && t.wr_pending == 0 && t.rd_pending == 0 && t.wr_err == 0 &&
                t.rd_err == 0 && t.committed == 0 && t.dirty == 0,
            "an output is active during reset");
   }
   rst_n_ = true;
-  op_open_ = false;
-  rsp_ready_ = false;
+  port_ = {};
+  answers_.clear();
   ctl_open_ = false;
   ctl_ready_ = false;
   prog_open_ = false;
@@ -375,52 +397,99 @@ void Bench::reset(unsigned cycles) {
   ref.reset_table();
 }
 
-// OP PORT
+// OP PORTS
 
-void Bench::issue_op_behind(const DmaOp& op) {
-  EXPECT(op_open_ && !op_behind_, "no open op to queue behind");
-  const StopPlan plan = plan_;
-  op_open_ = false;
-  issue_op(op, {});
-  plan_ = plan;
-  op_behind_ = true;
+void Bench::drive_op(unsigned engine, const DmaOp& op) {
+  Vtb_dma_top& t = *top;
+#define SNR_DRIVE(e)                       \
+  do {                                     \
+    t.e##_op_valid = 1;                    \
+    t.e##_op_subop = op.subop;             \
+    t.e##_op_mflags = op.mflags;           \
+    t.e##_op_entry = op.entry;             \
+    t.e##_op_mem_offset = op.offset;       \
+    t.e##_op_mem_pitch = op.mem_pitch;     \
+    t.e##_op_row_bytes = op.row_bytes;     \
+    t.e##_op_rows = op.rows;               \
+    t.e##_op_spad_pitch = op.spad_pitch;   \
+    t.e##_op_spad_line = op.spad_line;     \
+    t.e##_op_cls = op.cls;                 \
+    t.e##_op_start = op.start;             \
+    t.e##_op_win_base = op.win_base;       \
+    t.e##_op_win_limit = op.win_limit;     \
+  } while (0)
+  if (engine == 0) {
+    SNR_DRIVE(ld);
+  } else {
+    SNR_DRIVE(st);
+  }
+#undef SNR_DRIVE
 }
 
 void Bench::issue_op(const DmaOp& op, const StopPlan& plan) {
-  EXPECT(!op_open_ && !rsp_ready_, "op issued while another is open");
-  Vtb_dma_top& t = *top;
-  t.op_valid = 1;
-  t.op_subop = op.subop;
-  t.op_mflags = op.mflags;
-  t.op_entry = op.entry;
-  t.op_mem_offset = op.offset;
-  t.op_mem_pitch = op.mem_pitch;
-  t.op_row_bytes = op.row_bytes;
-  t.op_rows = op.rows;
-  t.op_spad_pitch = op.spad_pitch;
-  t.op_spad_line = op.spad_line;
-  t.op_cls = op.cls;
-  t.op_start = op.start;
-  t.op_win_base = op.win_base;
-  t.op_win_limit = op.win_limit;
-  op_open_ = true;
-  op_cls_ = op.cls;
-  plan_ = plan;
-  op_accept_cycle_ = 0;
+  const unsigned e = engine_of(op);
+  Port& port = port_[e];
+  EXPECT(!port.presenting, "op issued to engine %u while another is presented", e);
+  drive_op(e, op);
+  port.presenting = true;
+  port.presented_cls = op.cls;
+  port.last_cls = op.cls;
+  if (plan.mode != StopPlan::kNever) {
+    EXPECT(!port.plan_live, "two stop plans on engine %u", e);
+    port.plan = plan;
+    port.plan_live = true;
+    port.plan_ahead = static_cast<unsigned>(port.held.size());
+    port.plan_cls = op.cls;
+    port.plan_accept = 0;
+  }
   data_bursts_since_op = 0;
   first_ar_seen_ = false;
+  op_accept_cycle_ = 0;
+}
+
+bool Bench::op_answered(unsigned engine) const {
+  for (const auto& a : answers_) {
+    if (a.first == engine) return true;
+  }
+  return false;
 }
 
 Rsp Bench::take_rsp() {
-  EXPECT(rsp_ready_, "no op response to take");
-  rsp_ready_ = false;
-  return rsp_;
+  EXPECT(!answers_.empty(), "no op response to take");
+  const Rsp rsp = answers_.front().second;
+  answers_.pop_front();
+  return rsp;
+}
+
+Rsp Bench::take_rsp(unsigned engine) {
+  for (auto it = answers_.begin(); it != answers_.end(); ++it) {
+    if (it->first == engine) {
+      const Rsp rsp = it->second;
+      answers_.erase(it);
+      return rsp;
+    }
+  }
+  throw TestFailure(strf("no op response of engine %u to take", engine));
 }
 
 Rsp Bench::run_op(const DmaOp& op, const StopPlan& plan) {
+  const unsigned e = engine_of(op);
+  EXPECT(port_[e].held.empty() && !op_answered(e), "run_op on engine %u with an op open", e);
   issue_op(op, plan);
-  wait_for([&] { return rsp_ready_; }, "op response");
-  return take_rsp();
+  wait_for([&] { return op_answered(e); }, "op response");
+  return take_rsp(e);
+}
+
+void Bench::raise_stop() {
+  unsigned e = 0;
+  if (port_[1].presenting || !port_[1].held.empty()) e = 1;
+  if (port_[0].presenting || !port_[0].held.empty()) e = 0;
+  (e == 0 ? top->ld_stop : top->st_stop) |= 1u << port_[e].last_cls;
+}
+
+void Bench::set_stop(unsigned engine, unsigned classes) {
+  manual_stop_ = true;
+  (engine == 0 ? top->ld_stop : top->st_stop) = classes;
 }
 
 // CONTROL PORT
@@ -523,7 +592,7 @@ void Bench::fill_spad(uint32_t line, uint32_t lines) {
 }
 
 void Bench::settle() {
-  wait_for([&] { return mem.idle() && !top->busy && aw_order_.empty(); }, "memory idle", 200000);
+  wait_for([&] { return mem.idle() && !busy() && aw_order_.empty(); }, "memory idle", 200000);
   tick(4);
 }
 

@@ -111,16 +111,29 @@ class Bench {
     }
   }
 
-  // OP PORT
+  // OP PORTS
+  // Engine 0 is the load engine and 1 the store engine. An op goes to the
+  // engine its subop names. Stop levels drop by themselves once the engine
+  // holds no op, unless a test drives them with set_stop.
+  static unsigned engine_of(const DmaOp& op) { return op.subop == 1 ? 1u : 0u; }
   void issue_op(const DmaOp& op, const StopPlan& plan = {});
-  bool op_answered() const { return rsp_ready_; }
+  bool op_answered() const { return !answers_.empty(); }
+  bool op_answered(unsigned engine) const;
   Rsp take_rsp();
+  Rsp take_rsp(unsigned engine);
   Rsp run_op(const DmaOp& op, const StopPlan& plan = {});
-  // Presents the next op while one is open, as the command processor may, so
-  // that it is taken in the cycle of the open op's answer. Stop stays high
-  // through that answer and drops after it.
-  void issue_op_behind(const DmaOp& op);
-  void raise_stop() { top->stop = 1; }
+  // Presents the next op on the engine while one is open, as the command
+  // processor may. It is taken once the open op leaves the issue stage.
+  void issue_op_behind(const DmaOp& op) { issue_op(op); }
+  bool presenting(unsigned engine) const { return port_[engine].presenting; }
+  size_t held(unsigned engine) const { return port_[engine].held.size(); }
+  void raise_stop();  // the class of the engine's newest op, on that engine
+  void set_stop(unsigned engine, unsigned classes);
+  void release_stop() { manual_stop_ = false; }
+  bool stop_up() const { return top->ld_stop != 0 || top->st_stop != 0; }
+  bool busy() const { return top->ld_busy || top->st_busy; }
+  uint64_t last_accept_cycle(unsigned engine) const { return port_[engine].accept_cycle; }
+  uint64_t last_answer_cycle(unsigned engine) const { return port_[engine].answer_cycle; }
 
   // CONTROL PORT
   void issue_ctl(const CtlReq& req);
@@ -174,18 +187,31 @@ class Bench {
   bool ctl_read_addr(uint64_t addr) const;
   bool ctl_write_addr(uint64_t addr, unsigned len) const;
 
+  struct Port {
+    bool presenting = false;
+    uint8_t presented_cls = TRAIN;
+    std::deque<uint8_t> held;  // classes of the ops taken and not answered
+    uint8_t run_cls = TRAIN;  // class of the op taken last, which owns every burst the engine sends
+    uint8_t last_cls = TRAIN;  // class of the op issued last
+    StopPlan plan{};
+    bool plan_live = false;  // the planned op is presented or held
+    unsigned plan_ahead = 0;  // answers due before the planned op's
+    uint8_t plan_cls = TRAIN;
+    uint64_t plan_accept = 0;
+    uint64_t accept_cycle = 0;
+    uint64_t answer_cycle = 0;
+  };
+  void drive_op(unsigned engine, const DmaOp& op);
+
   bool rst_n_ = false;
-  bool rsp_ready_ = false;
-  Rsp rsp_{};
+  std::array<Port, 2> port_{};
+  std::deque<std::pair<unsigned, Rsp>> answers_;
+  bool manual_stop_ = false;
+  uint8_t ar_cls_ = TRAIN;  // class of the load engine's op when the AR on the bus was presented
   bool ctl_ready_ = false;
   CtlRsp ctl_rsp_{};
-  bool op_open_ = false;
-  bool op_behind_ = false;
   bool first_ar_seen_ = true;
-  uint8_t op_cls_ = TRAIN;
-  uint8_t run_cls_ = TRAIN;  // class of the op taken last, which owns every burst it sends
-  uint8_t aw_run_cls_ = TRAIN;  // run_cls_ when the AW on the bus was presented
-  StopPlan plan_{};
+  uint8_t aw_run_cls_ = TRAIN;  // class of the store engine's op when the AW on the bus was presented
   uint64_t op_accept_cycle_ = 0;
   bool ctl_open_ = false;
   bool ctl_accepted_ = false;

@@ -730,7 +730,7 @@ void test_stop_midline(Bench& b) {
   const Resolution first_res = b.ref.check(first);
   const Resolution second_res = b.ref.check(second);
   b.issue_op(first, {StopPlan::kAfterBursts, 4});
-  b.wait_for([&] { return b.top->stop != 0; }, "stop raised");
+  b.wait_for([&] { return b.stop_up(); }, "stop raised");
   b.issue_op_behind(second);
   b.wait_for([&] { return b.op_answered(); }, "stopped op answer");
   const Rsp stopped = b.take_rsp();

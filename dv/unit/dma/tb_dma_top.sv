@@ -44,27 +44,51 @@ module tb_dma_top
     input  logic [          1:0] m_axi_rresp,
     input  logic                 m_axi_rlast,
 
-    // OP PORT
-    input  logic                   op_valid,
-    output logic                   op_ready,
-    input  logic [            7:0] op_subop,
-    input  logic [            7:0] op_mflags,
-    input  logic [            7:0] op_entry,
-    input  logic [           63:0] op_mem_offset,
-    input  logic [           31:0] op_mem_pitch,
-    input  logic [           31:0] op_row_bytes,
-    input  logic [           15:0] op_rows,
-    input  logic [           15:0] op_spad_pitch,
-    input  logic [           31:0] op_spad_line,
-    input  logic                   op_cls,
-    input  logic [           31:0] op_start,
-    input  logic [SPAD_LINE_W-1:0] op_win_base,
-    input  logic [SPAD_LINE_W-1:0] op_win_limit,
-    input  logic                   stop,
-    output logic                   rsp_valid,
-    output logic [            1:0] rsp_status,
-    output logic [           31:0] rsp_next,
-    output logic [            7:0] rsp_err,
+    // LOAD OP PORT
+    input  logic                   ld_op_valid,
+    output logic                   ld_op_ready,
+    input  logic [            7:0] ld_op_subop,
+    input  logic [            7:0] ld_op_mflags,
+    input  logic [            7:0] ld_op_entry,
+    input  logic [           63:0] ld_op_mem_offset,
+    input  logic [           31:0] ld_op_mem_pitch,
+    input  logic [           31:0] ld_op_row_bytes,
+    input  logic [           15:0] ld_op_rows,
+    input  logic [           15:0] ld_op_spad_pitch,
+    input  logic [           31:0] ld_op_spad_line,
+    input  logic                   ld_op_cls,
+    input  logic [           31:0] ld_op_start,
+    input  logic [SPAD_LINE_W-1:0] ld_op_win_base,
+    input  logic [SPAD_LINE_W-1:0] ld_op_win_limit,
+    input  logic [            1:0] ld_stop,
+    output logic                   ld_rsp_valid,
+    output logic [            1:0] ld_rsp_status,
+    output logic [           31:0] ld_rsp_next,
+    output logic [            7:0] ld_rsp_err,
+    output logic                   ld_busy,
+
+    // STORE OP PORT
+    input  logic                   st_op_valid,
+    output logic                   st_op_ready,
+    input  logic [            7:0] st_op_subop,
+    input  logic [            7:0] st_op_mflags,
+    input  logic [            7:0] st_op_entry,
+    input  logic [           63:0] st_op_mem_offset,
+    input  logic [           31:0] st_op_mem_pitch,
+    input  logic [           31:0] st_op_row_bytes,
+    input  logic [           15:0] st_op_rows,
+    input  logic [           15:0] st_op_spad_pitch,
+    input  logic [           31:0] st_op_spad_line,
+    input  logic                   st_op_cls,
+    input  logic [           31:0] st_op_start,
+    input  logic [SPAD_LINE_W-1:0] st_op_win_base,
+    input  logic [SPAD_LINE_W-1:0] st_op_win_limit,
+    input  logic [            1:0] st_stop,
+    output logic                   st_rsp_valid,
+    output logic [            1:0] st_rsp_status,
+    output logic [           31:0] st_rsp_next,
+    output logic [            7:0] st_rsp_err,
+    output logic                   st_busy,
 
     // CONTROL PORT
     input  logic                   ctl_valid,
@@ -119,15 +143,17 @@ module tb_dma_top
     output logic [  LINE_BITS-1:0] spad_w_data,
     output logic [            7:0] spad_rd_lat,
 
-    output logic       busy,
     output logic       ld_beat,
     output logic       st_beat,
     output logic [1:0] data_burst
 );
 
-  unit_op_t                  cp_dma_op;
-  op_dma_t                   body;
-  unit_rsp_t                 dma_cp_rsp;
+  unit_op_t                  cp_ld_op;
+  unit_op_t                  cp_st_op;
+  op_dma_t                   ld_body;
+  op_dma_t                   st_body;
+  unit_rsp_t                 ld_cp_rsp;
+  unit_rsp_t                 st_cp_rsp;
   dma_ctl_req_t              cp_dma_ctl;
   dma_ctl_rsp_t              dma_cp_ctl_rsp;
   tt_prog_t                  cp_tt_prog;
@@ -141,31 +167,57 @@ module tb_dma_top
   logic         [AXI_AW-1:0] ring_base        [2];
   logic         [AXI_AW-1:0] ring_bytes       [2];
 
-  // OP
+  // LD OP
   always_comb begin
-    body                    = '0;
-    body.mflags             = op_mflags;
-    body.entry              = op_entry;
-    body.mem_offset         = op_mem_offset;
-    body.mem_pitch          = op_mem_pitch;
-    body.row_bytes          = op_row_bytes;
-    body.rows               = op_rows;
-    body.spad_pitch         = op_spad_pitch;
-    body.spad_line          = op_spad_line;
+    ld_body            = '0;
+    ld_body.mflags     = ld_op_mflags;
+    ld_body.entry      = ld_op_entry;
+    ld_body.mem_offset = ld_op_mem_offset;
+    ld_body.mem_pitch  = ld_op_mem_pitch;
+    ld_body.row_bytes  = ld_op_row_bytes;
+    ld_body.rows       = ld_op_rows;
+    ld_body.spad_pitch = ld_op_spad_pitch;
+    ld_body.spad_line  = ld_op_spad_line;
 
-    cp_dma_op               = '0;
-    cp_dma_op.op.hdr.opcode = OPC_DMA;
-    cp_dma_op.op.hdr.subop  = op_subop;
-    cp_dma_op.op.body       = body;
-    cp_dma_op.cls           = job_class_e'(op_cls);
-    cp_dma_op.start         = op_start;
-    cp_dma_op.win_base      = op_win_base;
-    cp_dma_op.win_limit     = op_win_limit;
+    cp_ld_op               = '0;
+    cp_ld_op.op.hdr.opcode = OPC_DMA;
+    cp_ld_op.op.hdr.subop  = ld_op_subop;
+    cp_ld_op.op.body       = ld_body;
+    cp_ld_op.cls           = job_class_e'(ld_op_cls);
+    cp_ld_op.start         = ld_op_start;
+    cp_ld_op.win_base      = ld_op_win_base;
+    cp_ld_op.win_limit     = ld_op_win_limit;
   end
 
-  assign rsp_status = dma_cp_rsp.status;
-  assign rsp_next   = dma_cp_rsp.next;
-  assign rsp_err    = dma_cp_rsp.err;
+  assign ld_rsp_status = ld_cp_rsp.status;
+  assign ld_rsp_next   = ld_cp_rsp.next;
+  assign ld_rsp_err    = ld_cp_rsp.err;
+
+  // ST OP
+  always_comb begin
+    st_body            = '0;
+    st_body.mflags     = st_op_mflags;
+    st_body.entry      = st_op_entry;
+    st_body.mem_offset = st_op_mem_offset;
+    st_body.mem_pitch  = st_op_mem_pitch;
+    st_body.row_bytes  = st_op_row_bytes;
+    st_body.rows       = st_op_rows;
+    st_body.spad_pitch = st_op_spad_pitch;
+    st_body.spad_line  = st_op_spad_line;
+
+    cp_st_op               = '0;
+    cp_st_op.op.hdr.opcode = OPC_DMA;
+    cp_st_op.op.hdr.subop  = st_op_subop;
+    cp_st_op.op.body       = st_body;
+    cp_st_op.cls           = job_class_e'(st_op_cls);
+    cp_st_op.start         = st_op_start;
+    cp_st_op.win_base      = st_op_win_base;
+    cp_st_op.win_limit     = st_op_win_limit;
+  end
+
+  assign st_rsp_status = st_cp_rsp.status;
+  assign st_rsp_next   = st_cp_rsp.next;
+  assign st_rsp_err    = st_cp_rsp.err;
 
   // CONTROL
   always_comb begin
@@ -268,12 +320,18 @@ module tb_dma_top
       .m_axi_rdata         (m_axi_rdata),
       .m_axi_rresp         (m_axi_rresp),
       .m_axi_rlast         (m_axi_rlast),
-      .cp_dma_op_valid     (op_valid),
-      .dma_cp_op_ready     (op_ready),
-      .cp_dma_op           (cp_dma_op),
-      .cp_dma_stop         (stop),
-      .dma_cp_rsp_valid    (rsp_valid),
-      .dma_cp_rsp          (dma_cp_rsp),
+      .cp_ld_op_valid      (ld_op_valid),
+      .ld_cp_op_ready      (ld_op_ready),
+      .cp_ld_op            (cp_ld_op),
+      .cp_ld_stop          (ld_stop),
+      .ld_cp_rsp_valid     (ld_rsp_valid),
+      .ld_cp_rsp           (ld_cp_rsp),
+      .cp_st_op_valid      (st_op_valid),
+      .st_cp_op_ready      (st_op_ready),
+      .cp_st_op            (cp_st_op),
+      .cp_st_stop          (st_stop),
+      .st_cp_rsp_valid     (st_rsp_valid),
+      .st_cp_rsp           (st_cp_rsp),
       .cp_dma_ctl_valid    (ctl_valid),
       .dma_cp_ctl_ready    (ctl_ready),
       .cp_dma_ctl          (cp_dma_ctl),
@@ -297,7 +355,8 @@ module tb_dma_top
       .dma_spad_w_req_valid(spad_w_valid),
       .spad_dma_w_req_ready(spad_w_ready),
       .dma_spad_w_req      (dma_spad_w_req),
-      .dma_cp_busy         (busy),
+      .ld_cp_busy          (ld_busy),
+      .st_cp_busy          (st_busy),
       .dma_cp_ld_beat      (ld_beat),
       .dma_cp_st_beat      (st_beat),
       .dma_cp_data_burst   (data_burst)
@@ -305,7 +364,7 @@ module tb_dma_top
 
   // Read requests carry no mask or data, and context and saturation are always zero.
   logic unused_tb;
-  assign unused_tb = ^{dma_spad_r_req.write, dma_spad_r_req.mask, dma_spad_r_req.data, dma_cp_rsp.ctx,
-                       dma_cp_rsp.sat};
+  assign unused_tb = ^{dma_spad_r_req.write, dma_spad_r_req.mask, dma_spad_r_req.data, ld_cp_rsp.ctx,
+                       ld_cp_rsp.sat, st_cp_rsp.ctx, st_cp_rsp.sat};
 
 endmodule
