@@ -32,6 +32,7 @@ dma/snr_dma_wr.sv
 cp/snr_cp.sv
 cp/snr_cp_ctl.sv
 cp/snr_cp_ctx.sv
+cp/snr_cp_dma_slot.sv
 cp/snr_cp_fetch.sv
 cp/snr_cp_job.sv
 cp/snr_cp_regs.sv

@@ -24,15 +24,18 @@ module snr_cp_chk
     // UNIT OP PORTS
     input logic        [NUM_UNITS-1:0]               seq_op_valid,
     input logic        [NUM_UNITS-1:0]               unit_op_ready,
-    input unit_op_t                                  seq_op         [NUM_UNITS],
+    input unit_op_t                                  seq_op          [NUM_UNITS],
     input logic        [NUM_UNITS-1:0]               seq_stop,
+    input logic        [          1:0]               seq_class_stop,
     input logic        [NUM_UNITS-1:0]               unit_rsp_valid,
-    input unit_rsp_t                                 unit_rsp       [NUM_UNITS],
-    input slot_state_e                               seq_slot_state [NUM_UNITS],
-    input job_class_e                                seq_slot_cls   [NUM_UNITS],
+    input unit_rsp_t                                 unit_rsp        [NUM_UNITS],
+    input slot_state_e                               seq_slot_state  [NUM_UNITS],
+    input job_class_e                                seq_slot_cls    [NUM_UNITS],
     input logic        [NUM_UNITS-1:0]               seq_slot_parked,
-    input logic        [NUM_UNITS-1:0][SB_CNT_W-1:0] seq_issued     [        2],
-    input logic        [NUM_UNITS-1:0][SB_CNT_W-1:0] seq_completed  [        2],
+    input logic        [NUM_UNITS-1:0][         1:0] seq_slot_held,
+    input logic        [NUM_UNITS-1:0][         1:0] seq_slot_records,
+    input logic        [NUM_UNITS-1:0][SB_CNT_W-1:0] seq_issued      [        2],
+    input logic        [NUM_UNITS-1:0][SB_CNT_W-1:0] seq_completed   [        2],
 
     // DMA CONTROL PORT
     input logic               cp_dma_ctl_valid,
@@ -113,6 +116,8 @@ module snr_cp_chk
 
   // UNIT OP PORTS
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
+    localparam bit IS_ENGINE = (u == int'(UNIT_LD)) || (u == int'(UNIT_ST));
+
     logic        [SB_CNT_W-1:0] open_train;
     logic        [SB_CNT_W-1:0] open_infer;
     unit_op_t                   op;
@@ -124,9 +129,19 @@ module snr_cp_chk
     // The previous value is kept by hand because a $past here returned the
     // value of another generate instance in the simulator.
     unit_op_t op_q;
+    logic     valid_q;
+    logic     train_en_q;
 
-    always_ff @(posedge clk) begin
-      op_q <= op;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        op_q       <= '0;
+        valid_q    <= 1'b0;
+        train_en_q <= 1'b0;
+      end else begin
+        op_q       <= op;
+        valid_q    <= seq_op_valid[u];
+        train_en_q <= job_issue_en[CLS_TRAIN];
+      end
     end
 
     assign open_train = seq_issued[CLS_TRAIN][u] - seq_completed[CLS_TRAIN][u];
@@ -138,32 +153,189 @@ module snr_cp_chk
     assert property (seq_op_valid[u] |-> op.cls == seq_slot_cls[u]);
     a_valid_slot :
     assert property (seq_op_valid[u] == (seq_slot_state[u] == SLOT_PEND));
-    a_stop_in_flight :
-    assert property (seq_stop[u] |-> seq_slot_state[u] == SLOT_RUN);
-    a_stop_held :
-    assert property (seq_stop[u] && !unit_rsp_valid[u] |=> seq_stop[u]);
-    a_rsp_in_flight :
-    assert property (unit_rsp_valid[u] |-> seq_slot_state[u] == SLOT_RUN);
-    a_stopped_after_stop :
-    assert property (unit_rsp_valid[u] && (rsp_status == RSP_STOPPED) |-> seq_stop[u]);
-    a_train_stopped_on_hold :
-    assert property ((seq_slot_state[u] == SLOT_RUN) && (seq_slot_cls[u] == CLS_TRAIN) &&
-                     infer_hold && !unit_rsp_valid[u] |=> seq_stop[u]);
     a_parked_is_train :
     assert property (seq_slot_parked[u] |-> job_busy[CLS_TRAIN]);
 
-    // SCOREBOARD
-    // Completed never passes issued, and a unit holds at most one op.
-    a_sb_train :
-    assert property (open_train <= SB_CNT_W'(1));
-    a_sb_infer :
-    assert property (open_infer <= SB_CNT_W'(1));
-    a_sb_one_op :
-    assert property ((open_train + open_infer) <= SB_CNT_W'(1));
-    a_sb_slot :
-    assert property ((open_train != '0) == ((seq_slot_state[u] != SLOT_IDLE) &&
-                                           (seq_slot_cls[u] == CLS_TRAIN)));
+    // A training op is only presented in the cycle after training could issue.
+    a_no_train_under_hold :
+    assert property (seq_op_valid[u] && !valid_q && (op.cls == CLS_TRAIN) |-> train_en_q);
+
+    if (IS_ENGINE) begin : g_engine
+      // Shadow of the ops the engine holds and of the recorded training ops.
+      job_class_e       held_cls_q    [2];
+      logic             held_exposed_q[2];
+      unit_op_t         held_op_q     [2];
+      logic       [1:0] held_count_q;
+      unit_op_t         rec_op_q      [2];
+      logic       [1:0] rec_count_q;
+      logic       [1:0] rec_live;
+      logic       [1:0] failed_q;
+      logic             accept;
+      logic             answer;
+      logic             record;
+      logic             resend;
+      logic       [1:0] held_train;
+      logic       [1:0] held_infer;
+      unit_op_t         saved;
+
+      assign accept = seq_op_valid[u] && unit_op_ready[u];
+      assign answer = unit_rsp_valid[u];
+      assign record = answer && (held_cls_q[0] == CLS_TRAIN) && (rsp_status == RSP_STOPPED) &&
+          (job_state[CLS_TRAIN] != JOB_STOP);
+      assign resend = seq_op_valid[u] && !valid_q && (op.cls == CLS_TRAIN) && (rec_count_q != '0);
+
+      // A record leaves the design in the cycle before it is presented.
+      assign rec_live = rec_count_q - 2'(resend);
+
+      always_comb begin
+        saved       = held_op_q[0];
+        saved.start = unit_rsp[u].next;
+        saved.ctx   = unit_rsp[u].ctx;
+        held_train  = '0;
+        held_infer  = '0;
+        for (int i = 0; i < 2; i++) begin
+          if (2'(i) < held_count_q) begin
+            if (held_cls_q[i] == CLS_TRAIN) begin
+              held_train = held_train + 2'd1;
+            end else begin
+              held_infer = held_infer + 2'd1;
+            end
+          end
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          held_cls_q     <= '{default: CLS_TRAIN};
+          held_exposed_q <= '{default: 1'b0};
+          held_op_q      <= '{default: unit_op_t'('0)};
+          held_count_q   <= '0;
+          rec_op_q       <= '{default: unit_op_t'('0)};
+          rec_count_q    <= '0;
+          failed_q       <= '0;
+        end else begin
+          held_count_q <= held_count_q + 2'(accept) - 2'(answer);
+          for (int i = 0; i < 2; i++) begin
+            held_exposed_q[i] <= held_exposed_q[i] || seq_class_stop[held_cls_q[i]];
+          end
+          if (answer) begin
+            held_cls_q[0]     <= held_cls_q[1];
+            held_op_q[0]      <= held_op_q[1];
+            held_exposed_q[0] <= held_exposed_q[1] || seq_class_stop[held_cls_q[1]];
+          end
+          if (accept) begin
+            held_cls_q[answer?0 : int'(held_count_q[0])]     <= op.cls;
+            held_op_q[answer?0 : int'(held_count_q[0])]      <= op;
+            held_exposed_q[answer?0 : int'(held_count_q[0])] <= seq_class_stop[op.cls];
+          end
+
+          // An op held behind a failed op of its class is stopped by the engine.
+          for (int c = 0; c < 2; c++) begin
+            if (answer && (rsp_status == RSP_ERROR) && (held_cls_q[0] == job_class_e'(c))) begin
+              failed_q[c] <= 1'b1;
+            end else if (((c == int'(CLS_TRAIN)) ? held_train : held_infer) == '0) begin
+              failed_q[c] <= 1'b0;
+            end
+          end
+
+          if (job_state[CLS_TRAIN] == JOB_STOP) begin
+            rec_count_q <= '0;
+          end else if (record) begin
+            rec_op_q[resend?0 : int'(rec_count_q[0])] <= saved;
+            rec_count_q <= rec_count_q + 2'd1 - 2'(resend);
+          end else if (resend) begin
+            rec_count_q <= rec_count_q - 2'd1;
+          end
+          if (resend) begin
+            rec_op_q[0] <= rec_op_q[1];
+          end
+        end
+      end
+
+      // TWO OPS PER ENGINE
+      a_engine_two_ops :
+      assert property ((32'(held_count_q) + 32'(seq_op_valid[u])) <= 2);
+      a_engine_held :
+      assert property (seq_slot_held[u] == held_count_q);
+      a_engine_rsp_held :
+      assert property (answer |-> held_count_q != '0);
+      a_engine_stopped_after_stop :
+      assert property (answer && (rsp_status == RSP_STOPPED) |->
+                       held_exposed_q[0] || failed_q[held_cls_q[0]]);
+      a_engine_no_old_stop :
+      assert property (seq_stop[u] == 1'b0);
+
+      // RECORDS
+      a_records_two :
+      assert property (rec_count_q <= 2'd2);
+      a_records_match :
+      assert property (seq_slot_records[u] == rec_live);
+      a_records_parked :
+      assert property (seq_slot_parked[u] == (rec_live != '0));
+      a_reissue_order :
+      assert property (resend |-> op == rec_op_q[0]);
+      a_records_room :
+      assert property ((32'(rec_live) + 32'(held_train) + 32'(seq_op_valid[u] &&
+                       (op.cls == CLS_TRAIN))) <= 2);
+
+      // SCOREBOARD
+      a_sb_engine_train :
+      assert property (open_train == (held_train + 2'(seq_op_valid[u] && (op.cls == CLS_TRAIN))));
+      a_sb_engine_infer :
+      assert property (open_infer == (held_infer + 2'(seq_op_valid[u] && (op.cls == CLS_INFER))));
+      a_busy_engine :
+      assert property ((seq_unit_busy[CLS_TRAIN][u] == (held_train != '0)) &&
+                       (seq_unit_busy[CLS_INFER][u] == (held_infer != '0)));
+    end else begin : g_single
+      a_stop_in_flight :
+      assert property (seq_stop[u] |-> seq_slot_state[u] == SLOT_RUN);
+      a_stop_held :
+      assert property (seq_stop[u] && !unit_rsp_valid[u] |=> seq_stop[u]);
+      a_rsp_in_flight :
+      assert property (unit_rsp_valid[u] |-> seq_slot_state[u] == SLOT_RUN);
+      a_stopped_after_stop :
+      assert property (unit_rsp_valid[u] && (rsp_status == RSP_STOPPED) |-> seq_stop[u]);
+      a_train_stopped_on_hold :
+      assert property ((seq_slot_state[u] == SLOT_RUN) && (seq_slot_cls[u] == CLS_TRAIN) &&
+                       infer_hold && !unit_rsp_valid[u] |=> seq_stop[u]);
+
+      // SCOREBOARD
+      // Completed never passes issued, and a unit holds at most one op.
+      a_sb_train :
+      assert property (open_train <= SB_CNT_W'(1));
+      a_sb_infer :
+      assert property (open_infer <= SB_CNT_W'(1));
+      a_sb_one_op :
+      assert property ((open_train + open_infer) <= SB_CNT_W'(1));
+      a_sb_slot :
+      assert property ((open_train != '0) == ((seq_slot_state[u] != SLOT_IDLE) &&
+                                             (seq_slot_cls[u] == CLS_TRAIN)));
+      logic unused_counts;
+      assign unused_counts = ^{seq_slot_held[u], seq_slot_records[u]};
+
+      a_busy_one_class :
+      assert property (!(seq_unit_busy[CLS_TRAIN][u] && seq_unit_busy[CLS_INFER][u]));
+      a_busy_is_run :
+      assert property ((seq_unit_busy[CLS_TRAIN][u] || seq_unit_busy[CLS_INFER][u]) ==
+                       (seq_slot_state[u] == SLOT_RUN));
+    end
   end
+
+  // CLASS STOP
+  // The engine stop of a class follows its hold or teardown by one cycle.
+  logic [1:0] class_stop_expect_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_stop_expect_q <= '0;
+    end else begin
+      class_stop_expect_q[CLS_TRAIN] <= infer_hold || (job_state[CLS_TRAIN] == JOB_STOP);
+      class_stop_expect_q[CLS_INFER] <= (job_state[CLS_INFER] == JOB_STOP);
+    end
+  end
+
+  a_class_stop :
+  assert property (seq_class_stop == class_stop_expect_q);
 
   a_opt_training_only :
   assert property ((seq_slot_state[UNIT_OPT] != SLOT_IDLE) |-> seq_slot_cls[UNIT_OPT] == CLS_TRAIN);
@@ -264,16 +436,8 @@ module snr_cp_chk
                    job_state[CLS_INFER] == JOB_IDLE);
 
   // STATISTICS AND PROGRAM POSITION
-  // A unit holds ops of one class at a time, an idle loop counter is 0, and
-  // every response closes a burst that was counted open.
-  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_busy
-    a_busy_one_class :
-    assert property (!(seq_unit_busy[CLS_TRAIN][u] && seq_unit_busy[CLS_INFER][u]));
-    a_busy_is_run :
-    assert property ((seq_unit_busy[CLS_TRAIN][u] || seq_unit_busy[CLS_INFER][u]) ==
-                     (seq_slot_state[u] == SLOT_RUN));
-  end
-
+  // An idle loop counter is 0, and every response closes a burst that was
+  // counted open.
   for (genvar c = 0; c < 2; c++) begin : g_loop
     for (genvar l = 0; l < LOOPS; l++) begin : g_level
       a_idle_loop_zero :
@@ -294,7 +458,11 @@ module snr_cp_chk
 
   // COVERAGE
   c_preempt_stop :
-  cover property (seq_stop[UNIT_DMA] && (seq_slot_cls[UNIT_DMA] == CLS_TRAIN));
+  cover property (seq_class_stop[CLS_TRAIN] && (seq_slot_held[UNIT_LD] != '0));
+  c_two_records :
+  cover property (seq_slot_records[UNIT_LD] == 2'd2 || seq_slot_records[UNIT_ST] == 2'd2);
+  c_two_held :
+  cover property (seq_slot_held[UNIT_ST] == 2'd2);
   c_parked :
   cover property (seq_slot_parked != '0);
   c_commit :
@@ -322,11 +490,14 @@ bind snr_cp snr_cp_chk u_snr_cp_chk (
     .unit_op_ready       (unit_op_ready),
     .seq_op              (seq_op),
     .seq_stop            (seq_stop),
+    .seq_class_stop      (seq_class_stop),
     .unit_rsp_valid      (unit_rsp_valid),
     .unit_rsp            (unit_rsp),
     .seq_slot_state      (seq_slot_state),
     .seq_slot_cls        (seq_slot_cls),
     .seq_slot_parked     (seq_slot_parked),
+    .seq_slot_held       (seq_slot_held),
+    .seq_slot_records    (seq_slot_records),
     .seq_issued          (seq_issued),
     .seq_completed       (seq_completed),
     .cp_dma_ctl_valid    (cp_dma_ctl_valid),

@@ -33,30 +33,36 @@ module snr_cp
     output logic                 irq,
 
     // UNIT OP PORTS
-    output logic      cp_dma_op_valid,
-    input  logic      dma_cp_op_ready,
-    output unit_op_t  cp_dma_op,
-    output logic      cp_dma_stop,
-    input  logic      dma_cp_rsp_valid,
-    input  unit_rsp_t dma_cp_rsp,
-    output logic      cp_gemm_op_valid,
-    input  logic      gemm_cp_op_ready,
-    output unit_op_t  cp_gemm_op,
-    output logic      cp_gemm_stop,
-    input  logic      gemm_cp_rsp_valid,
-    input  unit_rsp_t gemm_cp_rsp,
-    output logic      cp_vec_op_valid,
-    input  logic      vec_cp_op_ready,
-    output unit_op_t  cp_vec_op,
-    output logic      cp_vec_stop,
-    input  logic      vec_cp_rsp_valid,
-    input  unit_rsp_t vec_cp_rsp,
-    output logic      cp_opt_op_valid,
-    input  logic      opt_cp_op_ready,
-    output unit_op_t  cp_opt_op,
-    output logic      cp_opt_stop,
-    input  logic      opt_cp_rsp_valid,
-    input  unit_rsp_t opt_cp_rsp,
+    output logic            cp_ld_op_valid,
+    input  logic            ld_cp_op_ready,
+    output unit_op_t        cp_ld_op,
+    output logic      [1:0] cp_ld_stop,
+    input  logic            ld_cp_rsp_valid,
+    input  unit_rsp_t       ld_cp_rsp,
+    output logic            cp_st_op_valid,
+    input  logic            st_cp_op_ready,
+    output unit_op_t        cp_st_op,
+    output logic      [1:0] cp_st_stop,
+    input  logic            st_cp_rsp_valid,
+    input  unit_rsp_t       st_cp_rsp,
+    output logic            cp_gemm_op_valid,
+    input  logic            gemm_cp_op_ready,
+    output unit_op_t        cp_gemm_op,
+    output logic            cp_gemm_stop,
+    input  logic            gemm_cp_rsp_valid,
+    input  unit_rsp_t       gemm_cp_rsp,
+    output logic            cp_vec_op_valid,
+    input  logic            vec_cp_op_ready,
+    output unit_op_t        cp_vec_op,
+    output logic            cp_vec_stop,
+    input  logic            vec_cp_rsp_valid,
+    input  unit_rsp_t       vec_cp_rsp,
+    output logic            cp_opt_op_valid,
+    input  logic            opt_cp_op_ready,
+    output unit_op_t        cp_opt_op,
+    output logic            cp_opt_stop,
+    input  logic            opt_cp_rsp_valid,
+    input  unit_rsp_t       opt_cp_rsp,
 
     // DMA CONTROL PORT AND CLASS STATUS
     output logic               cp_dma_ctl_valid,
@@ -211,6 +217,8 @@ module snr_cp
   job_class_e                                    seq_slot_cls          [NUM_UNITS];
   logic         [   NUM_UNITS-1:0][SB_CNT_W-1:0] seq_issued            [        2];
   logic         [   NUM_UNITS-1:0][SB_CNT_W-1:0] seq_completed         [        2];
+  logic         [   NUM_UNITS-1:0][         1:0] seq_slot_held;
+  logic         [   NUM_UNITS-1:0][         1:0] seq_slot_records;
   // verilator lint_on UNUSEDSIGNAL
   logic         [             1:0]               ctx_fifo_push;
   logic         [             1:0]               ctx_fifo_ready;
@@ -230,6 +238,7 @@ module snr_cp
   logic         [   NUM_UNITS-1:0]               unit_op_ready;
   unit_op_t                                      seq_op                [NUM_UNITS];
   logic         [   NUM_UNITS-1:0]               seq_stop;
+  logic         [             1:0]               seq_class_stop;
   logic         [   NUM_UNITS-1:0]               unit_rsp_valid;
   unit_rsp_t                                     unit_rsp              [NUM_UNITS];
   logic         [   NUM_UNITS-1:0]               seq_slot_parked;
@@ -484,9 +493,14 @@ module snr_cp
   );
 
   // OP ISSUE
-  assign unit_op_ready = {opt_cp_op_ready, vec_cp_op_ready, gemm_cp_op_ready, dma_cp_op_ready};
-  assign unit_rsp_valid = {opt_cp_rsp_valid, vec_cp_rsp_valid, gemm_cp_rsp_valid, dma_cp_rsp_valid};
-  assign unit_rsp[UNIT_DMA] = dma_cp_rsp;
+  assign unit_op_ready = {
+    st_cp_op_ready, opt_cp_op_ready, vec_cp_op_ready, gemm_cp_op_ready, ld_cp_op_ready
+  };
+  assign unit_rsp_valid = {
+    st_cp_rsp_valid, opt_cp_rsp_valid, vec_cp_rsp_valid, gemm_cp_rsp_valid, ld_cp_rsp_valid
+  };
+  assign unit_rsp[UNIT_LD] = ld_cp_rsp;
+  assign unit_rsp[UNIT_ST] = st_cp_rsp;
   assign unit_rsp[UNIT_GEMM] = gemm_cp_rsp;
   assign unit_rsp[UNIT_VEC] = vec_cp_rsp;
   assign unit_rsp[UNIT_OPT] = opt_cp_rsp;
@@ -513,19 +527,25 @@ module snr_cp
       .unit_op_ready       (unit_op_ready),
       .seq_op              (seq_op),
       .seq_stop            (seq_stop),
+      .seq_class_stop      (seq_class_stop),
       .unit_rsp_valid      (unit_rsp_valid),
       .unit_rsp            (unit_rsp),
       .seq_unit_busy       (seq_unit_busy),
       .seq_slot_state      (seq_slot_state),
       .seq_slot_cls        (seq_slot_cls),
       .seq_slot_parked     (seq_slot_parked),
+      .seq_slot_held       (seq_slot_held),
+      .seq_slot_records    (seq_slot_records),
       .seq_issued          (seq_issued),
       .seq_completed       (seq_completed)
   );
 
-  assign cp_dma_op_valid     = seq_op_valid[UNIT_DMA];
-  assign cp_dma_op           = seq_op[UNIT_DMA];
-  assign cp_dma_stop         = seq_stop[UNIT_DMA];
+  assign cp_ld_op_valid      = seq_op_valid[UNIT_LD];
+  assign cp_ld_op            = seq_op[UNIT_LD];
+  assign cp_ld_stop          = seq_class_stop;
+  assign cp_st_op_valid      = seq_op_valid[UNIT_ST];
+  assign cp_st_op            = seq_op[UNIT_ST];
+  assign cp_st_stop          = seq_class_stop;
   assign cp_gemm_op_valid    = seq_op_valid[UNIT_GEMM];
   assign cp_gemm_op          = seq_op[UNIT_GEMM];
   assign cp_gemm_stop        = seq_stop[UNIT_GEMM];

@@ -103,7 +103,7 @@ module snr_cp_ctx
     rsp_entry.line  = rsp_line;
     rsp_entry.index = fetch_ctx_rsp_index;
     rsp_entry.kind  = KIND_UNIT;
-    rsp_entry.unit  = UNIT_DMA;
+    rsp_entry.unit  = (rsp_line.hdr.subop == DMA_STORE) ? UNIT_ST : UNIT_LD;
     rsp_entry.err   = ERR_NONE;
     case (rsp_line.hdr.opcode)
       OPC_END:  rsp_entry.kind = KIND_END;

@@ -8,7 +8,7 @@ package snr_cp_pkg;
   localparam logic [OP_INDEX_W-1:0] OP_INDEX_NONE = '1;
   localparam int unsigned RING_SIZE_MAX = 12;  // log2 of the largest ring
   localparam int unsigned RING_PTR_W = RING_SIZE_MAX + 1;  // slot index and wrap bit
-  localparam int unsigned SB_CNT_W = 2;  // scoreboard counters, one op per unit in flight
+  localparam int unsigned SB_CNT_W = 2;  // scoreboard counters, two ops per DMA engine in flight
   localparam int unsigned OP_FIFO_DEPTH = 4;
   localparam int unsigned LOOPS = 2;  // loop counters per context
   localparam int unsigned LOOP_W = 16;

@@ -30,16 +30,19 @@ module snr_cp_seq
     input  logic      [NUM_UNITS-1:0] unit_op_ready,
     output unit_op_t                  seq_op        [NUM_UNITS],
     output logic      [NUM_UNITS-1:0] seq_stop,
+    output logic      [          1:0] seq_class_stop,
     input  logic      [NUM_UNITS-1:0] unit_rsp_valid,
     input  unit_rsp_t                 unit_rsp      [NUM_UNITS],
     output logic      [NUM_UNITS-1:0] seq_unit_busy [        2],
 
     // OBSERVATION
-    output slot_state_e                               seq_slot_state [NUM_UNITS],
-    output job_class_e                                seq_slot_cls   [NUM_UNITS],
+    output slot_state_e                               seq_slot_state  [NUM_UNITS],
+    output job_class_e                                seq_slot_cls    [NUM_UNITS],
     output logic        [NUM_UNITS-1:0]               seq_slot_parked,
-    output logic        [NUM_UNITS-1:0][SB_CNT_W-1:0] seq_issued     [        2],
-    output logic        [NUM_UNITS-1:0][SB_CNT_W-1:0] seq_completed  [        2]
+    output logic        [NUM_UNITS-1:0][         1:0] seq_slot_held,
+    output logic        [NUM_UNITS-1:0][         1:0] seq_slot_records,
+    output logic        [NUM_UNITS-1:0][SB_CNT_W-1:0] seq_issued      [        2],
+    output logic        [NUM_UNITS-1:0][SB_CNT_W-1:0] seq_completed   [        2]
 );
 
   // ISSUE SELECTION
@@ -51,7 +54,7 @@ module snr_cp_seq
   logic        [ NUM_UNITS-1:0]               head_sb_idle;
   spad_line_t                                 head_win_base;
   spad_line_t                                 head_win_limit;
-  logic        [ NUM_UNITS-1:0]               slot_idle;
+  logic        [ NUM_UNITS-1:0]               slot_room      [        2];
   op_entry_t                                  head;
   op_dma_t                                    head_dma;
   logic        [          31:0]               arg_value;
@@ -61,6 +64,7 @@ module snr_cp_seq
   logic        [ NUM_UNITS-1:0]               sb_idle        [        2];
   logic                                       fire;
   logic        [           1:0]               stop_cond;
+  logic        [           1:0]               class_stop_q;
 
   // PER-UNIT STATE
   slot_state_e                                slot_q         [NUM_UNITS];
@@ -69,6 +73,9 @@ module snr_cp_seq
   logic        [ NUM_UNITS-1:0]               rsp_error;
   logic        [ NUM_UNITS-1:0]               rsp_grad_sat;
   logic        [OP_INDEX_W-1:0]               index_q        [NUM_UNITS];
+  job_class_e                                 rsp_cls        [NUM_UNITS];
+  logic        [ NUM_UNITS-1:0]               reissued;
+  logic        [ NUM_UNITS-1:0]               holds          [        2];
   logic        [ NUM_UNITS-1:0][SB_CNT_W-1:0] issued_q       [        2];
   logic        [ NUM_UNITS-1:0][SB_CNT_W-1:0] completed_q    [        2];
 
@@ -89,7 +96,7 @@ module snr_cp_seq
 
   // Recorded training ops go out again before anything new of their class.
   assign fire = job_issue_en[icls] && ctx_head_valid[icls] && (head.kind == KIND_UNIT) &&
-      ((wait_mask & ~head_sb_idle) == '0) && slot_idle[head.unit] &&
+      ((wait_mask & ~head_sb_idle) == '0) && slot_room[icls][head.unit] &&
       !((icls == CLS_TRAIN) && (parked_q != '0));
 
   for (genvar c = 0; c < 2; c++) begin : g_pop
@@ -120,109 +127,188 @@ module snr_cp_seq
   assign stop_cond[CLS_TRAIN] = seq_train_hold || job_stop[CLS_TRAIN];
   assign stop_cond[CLS_INFER] = job_stop[CLS_INFER];
 
+  // The DMA engines take a stop level per class and apply it to their issuing
+  // op of that class only.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_stop_q <= '0;
+    end else begin
+      class_stop_q <= stop_cond;
+    end
+  end
+
+  assign seq_class_stop = class_stop_q;
+
   // UNIT SLOTS
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_slot
+    localparam bit IS_ENGINE = (u == int'(UNIT_LD)) || (u == int'(UNIT_ST));
     localparam bit HAS_INFER = (u != int'(UNIT_OPT));  // optimizer ops are training-only
 
-    unit_op_t                                   train_op_q;
-    logic        [OP_INDEX_W-1:0]               train_index_q;
-    logic        [           1:0][SB_CNT_W-1:0] issued_u_q;
-    logic        [           1:0][SB_CNT_W-1:0] completed_u_q;
-    slot_state_e                                state_q;
-    job_class_e                                 owner_q;
-    logic                                       stop_q;
-    logic                                       park_q;
-    logic                                       issue;
-    logic                                       reissue;
-    logic                                       accept;
-    logic                                       stopped;
+    logic [1:0][SB_CNT_W-1:0] issued_u_q;
+    logic [1:0][SB_CNT_W-1:0] completed_u_q;
+    logic                     issue;
 
     assign issue = fire && (head.unit == unit_e'(u));
-    assign reissue = job_issue_en[CLS_TRAIN] && park_q && (state_q == SLOT_IDLE);
-    assign accept = (state_q == SLOT_PEND) && unit_op_ready[u];
-    assign stopped = unit_rsp_valid[u] && (unit_rsp[u].status == RSP_STOPPED) &&
-        (owner_q == CLS_TRAIN);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        state_q       <= SLOT_IDLE;
-        owner_q       <= CLS_TRAIN;
-        stop_q        <= 1'b0;
-        park_q        <= 1'b0;
-        train_op_q    <= '0;
-        train_index_q <= '0;
-      end else begin
-        case (state_q)
-          SLOT_IDLE: begin
-            if (issue || reissue) begin
-              state_q <= SLOT_PEND;
-            end
-          end
-          SLOT_PEND: begin
-            if (accept) begin
-              state_q <= SLOT_RUN;
-            end
-          end
-          SLOT_RUN: begin
-            if (unit_rsp_valid[u]) begin
-              state_q <= SLOT_IDLE;
-            end
-          end
-          default: state_q <= SLOT_IDLE;
-        endcase
+    if (IS_ENGINE) begin : g_engine
+      logic [1:0] room;
+      logic [1:0] engine_holds;
+      logic [1:0] engine_busy;
 
-        if (issue) begin
-          owner_q <= icls;
-        end else if (reissue) begin
-          owner_q <= CLS_TRAIN;
-        end
+      snr_cp_dma_slot u_slot (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .seq_slot_issue     (issue),
+          .seq_slot_cls       (icls),
+          .seq_slot_op        (new_op),
+          .seq_slot_index     (head.index),
+          .job_train_issue_en (job_issue_en[CLS_TRAIN]),
+          .job_train_stop     (job_stop[CLS_TRAIN]),
+          .seq_class_stop     (class_stop_q),
+          .slot_seq_room      (room),
+          .slot_seq_reissue   (reissued[u]),
+          .cp_engine_op_valid (seq_op_valid[u]),
+          .engine_cp_op_ready (unit_op_ready[u]),
+          .cp_engine_op       (seq_op[u]),
+          .engine_cp_rsp_valid(unit_rsp_valid[u]),
+          .engine_cp_rsp      (unit_rsp[u]),
+          .slot_seq_rsp_cls   (rsp_cls[u]),
+          .slot_seq_rsp_index (index_q[u]),
+          .slot_seq_holds     (engine_holds),
+          .slot_seq_busy      (engine_busy),
+          .slot_seq_parked    (parked_q[u]),
+          .slot_seq_state     (slot_q[u]),
+          .slot_seq_state_cls (cls_q[u]),
+          .slot_seq_held      (seq_slot_held[u]),
+          .slot_seq_records   (seq_slot_records[u])
+      );
 
-        // A stopped training op keeps its line here and is sent again from
-        // the returned index and context.
-        if (issue && (icls == CLS_TRAIN)) begin
-          train_op_q    <= new_op;
-          train_index_q <= head.index;
-        end else if (stopped) begin
-          train_op_q.start <= unit_rsp[u].next;
-          train_op_q.ctx   <= unit_rsp[u].ctx;
-        end
-
-        if (job_stop[CLS_TRAIN]) begin
-          park_q <= 1'b0;
-        end else if (stopped) begin
-          park_q <= 1'b1;
-        end else if (reissue) begin
-          park_q <= 1'b0;
-        end
-
-        // Stop is a level held from the cycle the op is taken, or the cycle
-        // its class must stop, until the op responds.
-        if (unit_rsp_valid[u]) begin
-          stop_q <= 1'b0;
-        end else if (((state_q == SLOT_RUN) || accept) && stop_cond[owner_q]) begin
-          stop_q <= 1'b1;
-        end
+      for (genvar c = 0; c < 2; c++) begin : g_class
+        assign slot_room[c][u]     = room[c];
+        assign holds[c][u]         = engine_holds[c];
+        assign seq_unit_busy[c][u] = engine_busy[c];
       end
-    end
 
-    if (HAS_INFER) begin : g_infer
-      unit_op_t                  infer_op_q;
-      logic     [OP_INDEX_W-1:0] infer_index_q;
+      // DMA ops carry no gradient flag.
+      assign rsp_grad_sat[u] = 1'b0;
+      assign seq_stop[u] = 1'b0;
+    end else begin : g_single
+      unit_op_t                     train_op_q;
+      logic        [OP_INDEX_W-1:0] train_index_q;
+      slot_state_e                  state_q;
+      job_class_e                   owner_q;
+      logic                         stop_q;
+      logic                         park_q;
+      logic                         reissue;
+      logic                         accept;
+      logic                         stopped;
+
+      assign reissue = job_issue_en[CLS_TRAIN] && park_q && (state_q == SLOT_IDLE);
+      assign accept = (state_q == SLOT_PEND) && unit_op_ready[u];
+      assign stopped = unit_rsp_valid[u] && (unit_rsp[u].status == RSP_STOPPED) &&
+          (owner_q == CLS_TRAIN);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          infer_op_q    <= '0;
-          infer_index_q <= '0;
-        end else if (issue && (icls == CLS_INFER)) begin
-          infer_op_q    <= new_op;
-          infer_index_q <= head.index;
+          state_q       <= SLOT_IDLE;
+          owner_q       <= CLS_TRAIN;
+          stop_q        <= 1'b0;
+          park_q        <= 1'b0;
+          train_op_q    <= '0;
+          train_index_q <= '0;
+        end else begin
+          case (state_q)
+            SLOT_IDLE: begin
+              if (issue || reissue) begin
+                state_q <= SLOT_PEND;
+              end
+            end
+            SLOT_PEND: begin
+              if (accept) begin
+                state_q <= SLOT_RUN;
+              end
+            end
+            SLOT_RUN: begin
+              if (unit_rsp_valid[u]) begin
+                state_q <= SLOT_IDLE;
+              end
+            end
+            default: state_q <= SLOT_IDLE;
+          endcase
+
+          if (issue) begin
+            owner_q <= icls;
+          end else if (reissue) begin
+            owner_q <= CLS_TRAIN;
+          end
+
+          // A stopped training op keeps its line here and is sent again from
+          // the returned index and context.
+          if (issue && (icls == CLS_TRAIN)) begin
+            train_op_q    <= new_op;
+            train_index_q <= head.index;
+          end else if (stopped) begin
+            train_op_q.start <= unit_rsp[u].next;
+            train_op_q.ctx   <= unit_rsp[u].ctx;
+          end
+
+          if (job_stop[CLS_TRAIN]) begin
+            park_q <= 1'b0;
+          end else if (stopped) begin
+            park_q <= 1'b1;
+          end else if (reissue) begin
+            park_q <= 1'b0;
+          end
+
+          // Stop is a level held from the cycle the op is taken, or the cycle
+          // its class must stop, until the op responds.
+          if (unit_rsp_valid[u]) begin
+            stop_q <= 1'b0;
+          end else if (((state_q == SLOT_RUN) || accept) && stop_cond[owner_q]) begin
+            stop_q <= 1'b1;
+          end
         end
       end
-      assign seq_op[u]  = (owner_q == CLS_INFER) ? infer_op_q : train_op_q;
-      assign index_q[u] = (owner_q == CLS_INFER) ? infer_index_q : train_index_q;
-    end else begin : g_train_only
-      assign seq_op[u]  = train_op_q;
-      assign index_q[u] = train_index_q;
+
+      if (HAS_INFER) begin : g_infer
+        unit_op_t                  infer_op_q;
+        logic     [OP_INDEX_W-1:0] infer_index_q;
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            infer_op_q    <= '0;
+            infer_index_q <= '0;
+          end else if (issue && (icls == CLS_INFER)) begin
+            infer_op_q    <= new_op;
+            infer_index_q <= head.index;
+          end
+        end
+        assign seq_op[u]  = (owner_q == CLS_INFER) ? infer_op_q : train_op_q;
+        assign index_q[u] = (owner_q == CLS_INFER) ? infer_index_q : train_index_q;
+      end else begin : g_train_only
+        assign seq_op[u]  = train_op_q;
+        assign index_q[u] = train_index_q;
+      end
+
+      assign rsp_grad_sat[u] = unit_rsp_valid[u] && (owner_q == CLS_TRAIN) && unit_rsp[u].sat &&
+          ((train_op_q.op.hdr.opcode == OPC_OPT) ||
+           (((train_op_q.op.hdr.opcode == OPC_GEMM) || (train_op_q.op.hdr.opcode == OPC_VEC)) &&
+            train_op_q.op.hdr.flags[OP_FLAG_GRAD]));
+
+      assign slot_q[u] = state_q;
+      assign cls_q[u] = owner_q;
+      assign rsp_cls[u] = owner_q;
+      assign parked_q[u] = park_q;
+      assign reissued[u] = reissue;
+      assign seq_op_valid[u] = (state_q == SLOT_PEND);
+      assign seq_stop[u] = stop_q;
+      assign seq_slot_held[u] = {1'b0, (state_q == SLOT_RUN)};
+      assign seq_slot_records[u] = {1'b0, park_q};
+      for (genvar c = 0; c < 2; c++) begin : g_busy
+        assign slot_room[c][u] = (state_q == SLOT_IDLE);
+        assign holds[c][u] = (state_q != SLOT_IDLE) && (owner_q == job_class_e'(c));
+        assign seq_unit_busy[c][u] = (state_q == SLOT_RUN) && (owner_q == job_class_e'(c));
+      end
     end
 
     // SCOREBOARD
@@ -234,10 +320,10 @@ module snr_cp_seq
         completed_u_q <= '0;
       end else begin
         for (int c = 0; c < 2; c++) begin
-          if ((issue && (icls == job_class_e'(c))) || (reissue && (c == int'(CLS_TRAIN)))) begin
+          if ((issue && (icls == job_class_e'(c))) || (reissued[u] && (c == int'(CLS_TRAIN)))) begin
             issued_u_q[c] <= issued_u_q[c] + 1'b1;
           end
-          if (unit_rsp_valid[u] && (owner_q == job_class_e'(c))) begin
+          if (unit_rsp_valid[u] && (rsp_cls[u] == job_class_e'(c))) begin
             completed_u_q[c] <= completed_u_q[c] + 1'b1;
           end
         end
@@ -249,22 +335,7 @@ module snr_cp_seq
       assign completed_q[c][u] = completed_u_q[c];
     end
 
-    // RESPONSE FLAGS
     assign rsp_error[u] = unit_rsp_valid[u] && (unit_rsp[u].status == RSP_ERROR);
-    assign rsp_grad_sat[u] = unit_rsp_valid[u] && (owner_q == CLS_TRAIN) && unit_rsp[u].sat &&
-        ((train_op_q.op.hdr.opcode == OPC_OPT) ||
-         (((train_op_q.op.hdr.opcode == OPC_GEMM) || (train_op_q.op.hdr.opcode == OPC_VEC)) &&
-          train_op_q.op.hdr.flags[OP_FLAG_GRAD]));
-
-    assign slot_q[u] = state_q;
-    assign slot_idle[u] = (state_q == SLOT_IDLE);
-    assign cls_q[u] = owner_q;
-    assign parked_q[u] = park_q;
-    assign seq_op_valid[u] = (state_q == SLOT_PEND);
-    for (genvar c = 0; c < 2; c++) begin : g_busy
-      assign seq_unit_busy[c][u] = (state_q == SLOT_RUN) && (owner_q == job_class_e'(c));
-    end
-    assign seq_stop[u] = stop_q;
   end
 
   // JOB FEEDBACK
@@ -276,12 +347,12 @@ module snr_cp_seq
       seq_err_index[c] = OP_INDEX_NONE;
       seq_quiet[c]     = 1'b1;
       for (int u = NUM_UNITS - 1; u >= 0; u--) begin
-        if (rsp_error[u] && (cls_q[u] == job_class_e'(c))) begin
+        if (rsp_error[u] && (rsp_cls[u] == job_class_e'(c))) begin
           seq_err_valid[c] = 1'b1;
           seq_err_code[c]  = unit_rsp[u].err;
           seq_err_index[c] = index_q[u];
         end
-        if ((slot_q[u] != SLOT_IDLE) && (cls_q[u] == job_class_e'(c))) begin
+        if (holds[c][u]) begin
           seq_quiet[c] = 1'b0;
         end
       end
