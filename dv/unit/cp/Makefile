@@ -22,6 +22,7 @@ RTL := \
   $(SNR_ROOT)/rtl/cp/snr_cp_job.sv \
   $(SNR_ROOT)/rtl/cp/snr_cp_ctx.sv \
   $(SNR_ROOT)/rtl/cp/snr_cp_fetch.sv \
+  $(SNR_ROOT)/rtl/cp/snr_cp_dma_slot.sv \
   $(SNR_ROOT)/rtl/cp/snr_cp_seq.sv \
   $(SNR_ROOT)/rtl/cp/snr_cp_stats.sv \
   $(SNR_ROOT)/rtl/cp/snr_cp.sv \

@@ -73,6 +73,8 @@ module snr_cp_tb;
   logic            [ NUM_UNITS-1:0] op_ready;
   unit_op_t                         op                    [NUM_UNITS];
   logic            [ NUM_UNITS-1:0] stop;
+  logic            [           1:0] engine_stop           [        2];
+  logic            [           1:0] stop_level            [NUM_UNITS];
   logic            [ NUM_UNITS-1:0] rsp_valid;
   unit_rsp_t                        rsp                   [NUM_UNITS];
   logic            [ NUM_UNITS-1:0] unit_busy;
@@ -128,8 +130,22 @@ module snr_cp_tb;
   // The behavioural DMA has no bus, so its op handshake stands for the
   // first data burst of the op.
   for (genvar c = 0; c < 2; c++) begin : g_data_burst
-    assign dma_data_burst[c] = op_valid[UNIT_DMA] && op_ready[UNIT_DMA] &&
-        (op[UNIT_DMA].cls == job_class_e'(c));
+    assign dma_data_burst[c] = (op_valid[UNIT_LD] && op_ready[UNIT_LD] &&
+                                (op[UNIT_LD].cls == job_class_e'(c))) ||
+        (op_valid[UNIT_ST] && op_ready[UNIT_ST] && (op[UNIT_ST].cls == job_class_e'(c)));
+  end
+
+  // The engines see a stop level per class, the other units one stop.
+  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_stop
+    if (u == int'(UNIT_LD)) begin : g_load
+      assign stop_level[u] = engine_stop[0];
+      assign stop[u] = engine_stop[0] != '0;
+    end else if (u == int'(UNIT_ST)) begin : g_store
+      assign stop_level[u] = engine_stop[1];
+      assign stop[u] = engine_stop[1] != '0;
+    end else begin : g_single
+      assign stop_level[u] = {2{stop[u]}};
+    end
   end
 
   always_comb begin
@@ -166,12 +182,18 @@ module snr_cp_tb;
       .s_axil_rdata        (s_axil_rdata),
       .s_axil_rresp        (s_axil_rresp),
       .irq                 (irq),
-      .cp_dma_op_valid     (op_valid[UNIT_DMA]),
-      .dma_cp_op_ready     (op_ready[UNIT_DMA]),
-      .cp_dma_op           (op[UNIT_DMA]),
-      .cp_dma_stop         (stop[UNIT_DMA]),
-      .dma_cp_rsp_valid    (rsp_valid[UNIT_DMA]),
-      .dma_cp_rsp          (rsp[UNIT_DMA]),
+      .cp_ld_op_valid      (op_valid[UNIT_LD]),
+      .ld_cp_op_ready      (op_ready[UNIT_LD]),
+      .cp_ld_op            (op[UNIT_LD]),
+      .cp_ld_stop          (engine_stop[0]),
+      .ld_cp_rsp_valid     (rsp_valid[UNIT_LD]),
+      .ld_cp_rsp           (rsp[UNIT_LD]),
+      .cp_st_op_valid      (op_valid[UNIT_ST]),
+      .st_cp_op_ready      (op_ready[UNIT_ST]),
+      .cp_st_op            (op[UNIT_ST]),
+      .cp_st_stop          (engine_stop[1]),
+      .st_cp_rsp_valid     (rsp_valid[UNIT_ST]),
+      .st_cp_rsp           (rsp[UNIT_ST]),
       .cp_gemm_op_valid    (op_valid[UNIT_GEMM]),
       .gemm_cp_op_ready    (op_ready[UNIT_GEMM]),
       .cp_gemm_op          (op[UNIT_GEMM]),
@@ -195,10 +217,10 @@ module snr_cp_tb;
       .cp_dma_ctl          (ctl),
       .dma_cp_ctl_rsp_valid(ctl_rsp_valid),
       .dma_cp_ctl_rsp      (ctl_rsp),
-      .dma_cp_wr_pending   (wr_pending[UNIT_DMA]),
-      .dma_cp_rd_pending   (rd_pending[UNIT_DMA]),
-      .dma_cp_wr_err       (wr_err[UNIT_DMA]),
-      .dma_cp_rd_err       (rd_err[UNIT_DMA]),
+      .dma_cp_wr_pending   (wr_pending[UNIT_LD] | wr_pending[UNIT_ST]),
+      .dma_cp_rd_pending   (rd_pending[UNIT_LD] | rd_pending[UNIT_ST]),
+      .dma_cp_wr_err       (wr_err[UNIT_LD] | wr_err[UNIT_ST]),
+      .dma_cp_rd_err       (rd_err[UNIT_LD] | rd_err[UNIT_ST]),
       .cp_dma_flag_clear   (flag_clear),
       .cp_tt_prog_valid    (tt_prog_valid),
       .cp_tt_prog          (tt_prog),
@@ -227,8 +249,8 @@ module snr_cp_tb;
       .vec_cp_table_status (table_status),
       .arr_cp_mac_active   (mac_active),
       .gemm_cp_tile_done   (unit_pulse[UNIT_GEMM]),
-      .dma_cp_ld_beat      (unit_pulse[UNIT_DMA]),
-      .dma_cp_st_beat      (1'b0),
+      .dma_cp_ld_beat      (unit_pulse[UNIT_LD]),
+      .dma_cp_st_beat      (unit_pulse[UNIT_ST]),
       .dma_cp_data_burst   (dma_data_burst),
       .m_axi_arvalid       (1'b0),
       .m_axi_arready       (1'b0),
@@ -254,7 +276,7 @@ module snr_cp_tb;
         .op_valid   (op_valid[u]),
         .op_ready   (op_ready[u]),
         .op         (op[u]),
-        .stop       (stop[u]),
+        .stop       (stop_level[u]),
         .rsp_valid  (rsp_valid[u]),
         .rsp        (rsp[u]),
         .busy       (unit_busy[u]),
@@ -303,8 +325,8 @@ module snr_cp_tb;
       .discard    (tt_discard),
       .committed  (tt_committed),
       .dirty      (tt_dirty),
-      .dirty_valid(dirty_valid[UNIT_DMA]),
-      .dirty_entry(dirty_entry[UNIT_DMA])
+      .dirty_valid(dirty_valid[UNIT_ST]),
+      .dirty_entry(dirty_entry[UNIT_ST])
   );
 
   // EVENT MONITORS
@@ -329,7 +351,8 @@ module snr_cp_tb;
       train_start_count++;
       train_start_cycle = cycle;
     end
-    if (op_valid[UNIT_DMA] && op_ready[UNIT_DMA] && (op[UNIT_DMA].cls == CLS_INFER) &&
+    if (((op_valid[UNIT_LD] && op_ready[UNIT_LD] && (op[UNIT_LD].cls == CLS_INFER)) ||
+         (op_valid[UNIT_ST] && op_ready[UNIT_ST] && (op[UNIT_ST].cls == CLS_INFER))) &&
         (first_infer_dma_cycle == 0)) begin
       first_infer_dma_cycle = cycle;
     end

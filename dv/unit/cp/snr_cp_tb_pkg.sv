@@ -331,7 +331,8 @@ package snr_cp_tb_pkg;
             exp_err = ERR_CLASS;
             return;
           end
-          rec.unit = (opcode == OPC_DMA) ? 0 : (opcode == OPC_GEMM) ? 1 : (opcode == OPC_VEC) ? 2 : 3;
+          rec.unit = (opcode == OPC_GEMM) ? 1 : (opcode == OPC_VEC) ? 2 : (opcode == OPC_OPT) ? 3 :
+              (line[31:24] == DMA_STORE) ? 4 : 0;
           rec.tag = get(line, TB_TAG, 2);
           rec.mem_offset = 0;
           rec.cycle = 0;

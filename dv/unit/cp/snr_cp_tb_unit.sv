@@ -1,20 +1,20 @@
-// Behavioural execution unit: runs work units, stops at their boundaries and logs every one.
+// Behavioural execution unit or DMA engine: runs work units, stops at their boundaries and logs every one.
 module snr_cp_tb_unit
   import snr_pkg::*;
   import snr_cp_tb_pkg::*;
 #(
     parameter int unsigned UNIT = 0
 ) (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  logic      op_valid,
-    output logic      op_ready,
-    input  unit_op_t  op,
-    input  logic      stop,
-    output logic      rsp_valid,
-    output unit_rsp_t rsp,
-    output logic      busy,
-    output logic      wu_pulse,
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            op_valid,
+    output logic            op_ready,
+    input  unit_op_t        op,
+    input  logic      [1:0] stop,       // per class
+    output logic            rsp_valid,
+    output unit_rsp_t       rsp,
+    output logic            busy,
+    output logic            wu_pulse,
 
     // DMA ONLY
     output logic [1:0] wr_pending,
@@ -26,12 +26,26 @@ module snr_cp_tb_unit
     output logic [5:0] dirty_entry
 );
 
+  localparam bit ENGINE = (UNIT == UNIT_LD) || (UNIT == UNIT_ST);
+  localparam int unsigned DEPTH = ENGINE ? 2 : 1;
+
   typedef enum int {
     PH_IDLE,
     PH_START,
-    PH_WU,
-    PH_WAIT_B
+    PH_WU
   } phase_e;
+
+  // An op that has left the issue stage waits here for its answer, in order.
+  typedef struct {
+    rsp_status_e     status;
+    err_e            err;
+    bit              sat;
+    int unsigned     next;
+    int unsigned     token;
+    int unsigned     cls;
+    longint unsigned serial;
+    bit              wait_data;
+  } answer_t;
 
   typedef struct {
     longint unsigned serial;
@@ -51,6 +65,9 @@ module snr_cp_tb_unit
   // Read bursts land in order after a short latency. A stopped load answers
   // at once and leaves its bursts in flight, which holds the class drain.
   burst_t                          reads       [$];
+  answer_t                         answers     [$];
+  bit                              failed      [2];
+  int unsigned                     rsp_cls;
 
   phase_e                          phase;
   rec_t                            recs        [int unsigned];
@@ -85,17 +102,34 @@ module snr_cp_tb_unit
     return n;
   endfunction
 
-  task automatic respond(input rsp_status_e status, input err_e err, input bit sat);
-    rsp_valid  <= 1'b1;
-    rsp.status <= status;
-    rsp.next   <= 32'(wu);
-    rsp.ctx    <= 8'(token);
-    rsp.err    <= err;
-    rsp.sat    <= sat;
-    rsp_is_done = (status != RSP_STOPPED);
-    phase       = PH_IDLE;
+  // The op leaves the issue stage. A load answers once its reads have
+  // landed, a store that finished once its write responses are back.
+  task automatic respond(input rsp_status_e status, input err_e err, input bit sat,
+                         input bit wait_data);
+    answer_t a;
+    a.status = status;
+    a.err = err;
+    a.sat = sat;
+    a.next = wu;
+    a.token = token;
+    a.cls = cls;
+    a.serial = serial;
+    a.wait_data = wait_data;
+    answers.push_back(a);
+    if (status == RSP_ERROR) failed[cls] = 1;
+    phase = PH_IDLE;
     if (recs.exists(token)) recs[token].next = wu;
   endtask
+
+  function automatic bit stop_seen();
+    return stop[cls] || failed[cls];
+  endfunction
+
+  function automatic bit holds_class(input int unsigned c);
+    if ((phase != PH_IDLE) && (cls == c)) return 1;
+    foreach (answers[i]) if (answers[i].cls == c) return 1;
+    return 0;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,6 +141,9 @@ module snr_cp_tb_unit
       reads.delete();
       recs.delete();
       wu_seen.delete();
+      answers.delete();
+      failed[0] = 0;
+      failed[1] = 0;
       op_ready    <= 1'b0;
       rsp_valid   <= 1'b0;
       rsp         <= '0;
@@ -126,9 +163,9 @@ module snr_cp_tb_unit
       if (rsp_valid) begin
         rsp_valid <= 1'b0;
         if (rsp_is_done) begin
-          open_ops[cls][UNIT]--;
+          open_ops[rsp_cls][UNIT]--;
         end else begin
-          stopped_ops[cls][UNIT]++;
+          stopped_ops[rsp_cls][UNIT]++;
           stops++;
         end
       end
@@ -153,7 +190,7 @@ module snr_cp_tb_unit
           rd_err[c] <= 1'b0;
         end
         // errors of control port transfers
-        if (UNIT == UNIT_DMA) begin
+        if (UNIT == UNIT_LD) begin
           if (ctl_rd_err_set[c]) rd_err[c] <= 1'b1;
           if (ctl_wr_err_set[c]) wr_err[c] <= 1'b1;
           ctl_rd_err_set[c] = 1'b0;
@@ -194,12 +231,11 @@ module snr_cp_tb_unit
           open_ops[op.cls][UNIT]++;
           issue.unit = UNIT;
           issue.tag = get(op.op, TB_TAG, 2);
-          issue.mem_offset = (UNIT == UNIT_DMA) ? get(op.op, 8, 8) : 0;
+          issue.mem_offset = ENGINE ? get(op.op, 8, 8) : 0;
           issue.cycle = cycle;
           issue.store_entry = -1;
           log_issue(op.cls, issue);
-          if ((UNIT == UNIT_DMA) && op.op[33])
-            fail("DMA op reached the unit with the argument flag set");
+          if (ENGINE && op.op[33]) fail("DMA op reached the unit with the argument flag set");
         end else begin
           if (op.cls != CLS_TRAIN) fail($sformatf("unit %0d: reissue of an inference op", UNIT));
           if (stopped_ops[0][UNIT] == 0) fail($sformatf("unit %0d: reissue without a stop", UNIT));
@@ -220,7 +256,7 @@ module snr_cp_tb_unit
       end
 
       // ACCEPT
-      if ((phase == PH_IDLE) && op_valid && op_ready && !rsp_valid) begin
+      if ((phase == PH_IDLE) && op_valid && op_ready) begin
         presented = 0;
         line      = op.op;
         cls       = op.cls;
@@ -229,7 +265,8 @@ module snr_cp_tb_unit
         behave    = line[TB_BEHAVE*8+:8];
         err_at    = get(line, TB_ERR_AT, 1);
         err_code  = line[TB_ERR_CODE*8+:8];
-        store     = (UNIT == UNIT_DMA) && line[24];
+        store     = (UNIT == UNIT_ST);
+        if (ENGINE && ((UNIT == UNIT_ST) != line[24])) fail("DMA op sent to the wrong engine");
         if (wu_cycles == 0) wu_cycles = 1;
         if (op.ctx == 0) begin
           token = next_token;
@@ -259,8 +296,9 @@ module snr_cp_tb_unit
         end
         phase = PH_START;
       end else if (phase == PH_START) begin
-        if (stop && chance(stop_early_pct)) begin
-          respond(RSP_STOPPED, ERR_NONE, 1'b0);
+        // An op stopped before its first work unit answers at its own start.
+        if (stop_seen() && chance(stop_early_pct)) begin
+          respond(RSP_STOPPED, ERR_NONE, 1'b0, !store && ENGINE);
         end else begin
           timer = wu_cycles;
           phase = PH_WU;
@@ -272,7 +310,7 @@ module snr_cp_tb_unit
           automatic bit fails = (behave[BEH_ERROR] || behave[BEH_RD_ERR]) && (wu == err_at);
           if (fails) begin
             if (behave[BEH_RD_ERR]) rd_err[cls] <= 1'b1;
-            respond(RSP_ERROR, err_e'(err_code), 1'b0);
+            respond(RSP_ERROR, err_e'(err_code), 1'b0, 1'b0);
           end else begin
             if (wu_seen.exists(key))
               fail($sformatf("unit %0d: work unit %0d done twice", UNIT, wu));
@@ -292,7 +330,7 @@ module snr_cp_tb_unit
                 dirty_valid <= 1'b1;
                 dirty_entry <= 6'(get(line, 5, 1));
               end
-            end else if (UNIT == UNIT_DMA) begin
+            end else if (UNIT == UNIT_LD) begin
               burst_t b;
               b.cls = cls;
               b.due = cycle + rand_below(24);
@@ -304,31 +342,46 @@ module snr_cp_tb_unit
             end
             wu++;
             if (wu >= total) begin
-              if ((store && !dma_early_done) || (UNIT == UNIT_DMA && !store)) phase = PH_WAIT_B;
-              else respond(RSP_DONE, ERR_NONE, behave[BEH_SAT]);
-            end else if (stop) begin
-              respond(RSP_STOPPED, ERR_NONE, 1'b0);
+              respond(RSP_DONE, ERR_NONE, behave[BEH_SAT],
+                      (store && !dma_early_done) || (UNIT == UNIT_LD));
+            end else if (stop_seen()) begin
+              respond(RSP_STOPPED, ERR_NONE, 1'b0, UNIT == UNIT_LD);
             end else begin
               timer = wu_cycles;
             end
           end
         end
-      end else if (phase == PH_WAIT_B) begin
-        if ((bursts_of(serial) == 0) && (reads_of(serial) == 0))
-          respond(RSP_DONE, ERR_NONE, behave[BEH_SAT]);
       end
 
-      if ((phase == PH_IDLE) && !rsp_valid) begin
+      // ANSWERS, in op order
+      if ((answers.size() != 0) && (!answers[0].wait_data || ((bursts_of(
+              answers[0].serial
+          ) == 0) && (reads_of(
+              answers[0].serial
+          ) == 0)))) begin
+        automatic answer_t a = answers.pop_front();
+        rsp_valid  <= 1'b1;
+        rsp.status <= a.status;
+        rsp.next   <= 32'(a.next);
+        rsp.ctx    <= 8'(a.token);
+        rsp.err    <= a.err;
+        rsp.sat    <= a.sat;
+        rsp_is_done = (a.status != RSP_STOPPED);
+        rsp_cls     = a.cls;
+      end
+      for (int c = 0; c < 2; c++) if (!holds_class(c)) failed[c] = 0;
+
+      if ((phase == PH_IDLE) && (answers.size() < DEPTH)) begin
         op_ready <= chance(unit_ready_pct);
       end else begin
         op_ready <= 1'b0;
       end
-      busy <= (phase != PH_IDLE);
+      busy <= (phase != PH_IDLE) || (answers.size() != 0);
     end
   end
 
-  // Only the DMA instance reports class status.
-  if (UNIT != UNIT_DMA) begin : g_no_dma
+  // Only the DMA engines report class status.
+  if (!ENGINE) begin : g_no_dma
     logic unused_dma;
     assign unused_dma = ^{flag_clear};
   end
