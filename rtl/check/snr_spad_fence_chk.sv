@@ -38,13 +38,13 @@ module snr_spad_fence_chk
 endmodule
 
 bind snr_spad_fence snr_spad_fence_chk u_snr_spad_fence_chk (
-    .clk(clk),
-    .rst_n(rst_n),
+    .clk           (clk),
+    .rst_n         (rst_n),
     .unit_rsp_valid(unit_fence_rsp_valid),
-    .unit_room({g_unit[4].room, g_unit[3].room, g_unit[2].room, g_unit[1].room, g_unit[0].room}),
-    .unit_held({g_unit[4].held, g_unit[3].held, g_unit[2].held, g_unit[1].held, g_unit[0].held}),
-    .unit_release(fence_cp_rsp_valid),
-    .ctl_rsp_valid(dma_fence_ctl_rsp_valid),
-    .ctl_held(ctl_held_q),
-    .ctl_release(fence_cp_ctl_rsp_valid)
+    .unit_room     ({g_unit[4].room, g_unit[3].room, g_unit[2].room, g_unit[1].room, g_unit[0].room}),
+    .unit_held     ({g_unit[4].held, g_unit[3].held, g_unit[2].held, g_unit[1].held, g_unit[0].held}),
+    .unit_release  (fence_cp_rsp_valid),
+    .ctl_rsp_valid (dma_fence_ctl_rsp_valid),
+    .ctl_held      (ctl_held_q),
+    .ctl_release   (fence_cp_ctl_rsp_valid)
 );
