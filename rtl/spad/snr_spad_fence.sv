@@ -36,29 +36,53 @@ module snr_spad_fence
   // A DMA engine holds two ops, so two of its answers can wait here in op
   // order. The command processor gives it no third op before one leaves.
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
-    localparam int unsigned DEPTH = ((u == int'(UNIT_LD)) || (u == int'(UNIT_ST))) ? 2 : 1;
-
-    logic                         held;
-    logic                         room;
-    logic                         release_rsp;
-    logic [$clog2(DEPTH + 1)-1:0] unused_count;
+    logic held;
+    logic room;
+    logic release_rsp;
 
     assign release_rsp = held && unit_slice_idle[u];
 
-    snr_fifo #(
-        .DEPTH(DEPTH),
-        .T    (unit_rsp_t)
-    ) u_held (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (unit_fence_rsp_valid[u]),
-        .in_ready (room),
-        .in_data  (unit_fence_rsp[u]),
-        .out_valid(held),
-        .out_ready(release_rsp),
-        .out_data (fence_cp_rsp[u]),
-        .count    (unused_count)
-    );
+    if ((u == int'(UNIT_LD)) || (u == int'(UNIT_ST))) begin : g_queue
+      logic [1:0] unused_count;
+
+      snr_fifo #(
+          .DEPTH(2),
+          .T    (unit_rsp_t)
+      ) u_held (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (unit_fence_rsp_valid[u]),
+          .in_ready (room),
+          .in_data  (unit_fence_rsp[u]),
+          .out_valid(held),
+          .out_ready(release_rsp),
+          .out_data (fence_cp_rsp[u]),
+          .count    (unused_count)
+      );
+    end else begin : g_single
+      logic      held_q;
+      unit_rsp_t rsp_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          held_q <= 1'b0;
+        end else if (unit_fence_rsp_valid[u]) begin
+          held_q <= 1'b1;
+        end else if (release_rsp) begin
+          held_q <= 1'b0;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (unit_fence_rsp_valid[u]) begin
+          rsp_q <= unit_fence_rsp[u];
+        end
+      end
+
+      assign held            = held_q;
+      assign room            = !held_q;
+      assign fence_cp_rsp[u] = rsp_q;
+    end
 
     assign fence_cp_rsp_valid[u] = release_rsp;
   end
