@@ -270,11 +270,13 @@ typedef struct {
 #define SNR_OPC_VEC    0x30u
 #define SNR_OPC_OPT    0x40u
 
-#define SNR_WAIT_DMA  (1u << 0)
-#define SNR_WAIT_GEMM (1u << 1)
-#define SNR_WAIT_VEC  (1u << 2)
-#define SNR_WAIT_OPT  (1u << 3)
-#define SNR_WAIT_ALL  0x0Fu
+#define SNR_WAIT_LOAD  (1u << 0)
+#define SNR_WAIT_GEMM  (1u << 1)
+#define SNR_WAIT_VEC   (1u << 2)
+#define SNR_WAIT_OPT   (1u << 3)
+#define SNR_WAIT_STORE (1u << 4)
+#define SNR_WAIT_DMA   (SNR_WAIT_LOAD | SNR_WAIT_STORE)
+#define SNR_WAIT_ALL   0x1Fu
 
 #define SNR_OPF_GRAD   (1u << 0)
 #define SNR_OPF_BCAST1 (1u << 1)
