@@ -12,15 +12,15 @@ namespace tb {
 using Line = std::array<uint8_t, SNR_LINE_BYTES>;
 
 // WAIT-MASK BITS
-// One bit per execution unit, numbered as the units. kWaitDma names both
-// DMA engines, which is what "wait for the DMA" meant while it was one unit.
-constexpr uint8_t kWaitLoad = 1u << SNR_UNIT_LOAD;
-constexpr uint8_t kWaitGemm = 1u << SNR_UNIT_GEMM;
-constexpr uint8_t kWaitVec = 1u << SNR_UNIT_VEC;
-constexpr uint8_t kWaitOpt = 1u << SNR_UNIT_OPT;
-constexpr uint8_t kWaitStore = 1u << SNR_UNIT_STORE;
-constexpr uint8_t kWaitDma = kWaitLoad | kWaitStore;
-constexpr uint8_t kWaitAll = kWaitDma | kWaitGemm | kWaitVec | kWaitOpt;
+// kWaitDma names both DMA engines, which is what "wait for the DMA" meant
+// while it was one unit.
+constexpr uint8_t kWaitLoad = SNR_WAIT_LOAD;
+constexpr uint8_t kWaitGemm = SNR_WAIT_GEMM;
+constexpr uint8_t kWaitVec = SNR_WAIT_VEC;
+constexpr uint8_t kWaitOpt = SNR_WAIT_OPT;
+constexpr uint8_t kWaitStore = SNR_WAIT_STORE;
+constexpr uint8_t kWaitDma = SNR_WAIT_DMA;
+constexpr uint8_t kWaitAll = SNR_WAIT_ALL;
 constexpr unsigned kNumUnits = SNR_NUM_STAT_UNITS;
 
 inline snr_ref_t ref(uint32_t line, uint16_t pitch, uint8_t fmt, uint8_t frac = 0) {
