@@ -223,6 +223,35 @@ SNR_TEST(vec_loss_saturates, kGroupSmall, 2000000) {
   h.finish();
 }
 
+// The loss flag belongs to the training job, so an inference job that ends
+// after a step with a saturated loss shows it clear in its status word.
+SNR_TEST(vec_loss_flag_infer, kGroupKnown, 2000000) {
+  const Layout layout = common_setup(h);
+  VecJob step(h, layout, SNR_CLASS_TRAIN);
+  const unsigned rows = 2, cols = 8;
+  VecArgs mse = vec_args(SNR_VEC_MSE, rows, cols);
+  mse.r[0] = step.input(rows, cols, SNR_FMT_INT32, 16, INT32_MAX - 5, INT32_MAX);
+  mse.r[1] = step.input(rows, cols, SNR_FMT_INT32, 16, INT32_MIN, INT32_MIN + 5);
+  mse.r[3] = step.output(rows, cols, SNR_FMT_INT32, 16);
+  mse.c0 = static_cast<int32_t>(q16(0.5));
+  step.op(mse, SNR_OPF_GRAD);
+  const uint64_t train_slot = step.run(1000000);
+  h.expect(h.status_word(train_slot) & SNR_STATUS_LOSS_SAT, "training status word shows the loss flag");
+
+  VecJob infer(h, layout, SNR_CLASS_INFER);
+  const snr_ref_t x = infer.input(rows, cols, SNR_FMT_INT16, 8, -100, 100);
+  VecArgs scale = vec_args(SNR_VEC_SCALE, rows, cols);
+  scale.r[0] = x;
+  scale.r[3] = infer.output(rows, cols, SNR_FMT_INT16, 8);
+  scale.c0 = static_cast<int32_t>(q16(0.5));
+  infer.op(scale);
+  const uint64_t infer_slot = infer.run(1000000);
+  h.expect_status(infer_slot, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "inference job after the step");
+  h.expect((h.status_word(infer_slot) & SNR_STATUS_LOSS_SAT) == 0, "inference status word shows the loss flag");
+  infer.compare();
+  h.finish();
+}
+
 SNR_TEST(vec_table_reload, kGroupSmall | kGroupLarge, 4000000) {
   const Layout layout = common_setup(h);
   VecJob job(h, layout, SNR_CLASS_TRAIN);
