@@ -181,6 +181,12 @@ Test plan
      - MSE whose squares pass 2^64: saturated loss register, loss flag in
        the status word and ``STEP_FLAGS``.
      - loss saturation
+   * - ``vec_loss_flag_infer``
+     - known
+     - A step whose MSE saturates the loss, then an inference job. The
+       inference status word must show the loss flag clear, and memory
+       must match the model.
+     - loss flag of the other class
    * - ``vec_table_reload``
      - small, large
      - Exp table reloaded with no wait bits between long softmax ops; each
@@ -833,8 +839,8 @@ stays in CI as ``rand_scenario_s2``.
 
 The ``make soak SEEDS=10`` run on the small build at the end of the work
 that added the checks of stopped jobs and the aims at the commit gave the
-results below. The known-failure group is empty. The runs after the drain
-fix and before these changes had also passed 40 of 40.
+results below. The known-failure group was then empty. The runs after the
+drain fix and before these changes had also passed 40 of 40.
 
 =================  ====  ======
 test               runs  failed
@@ -960,6 +966,40 @@ commit, 1,107 in-place vector ops, one write error reported at the
 steps checked against their bounds. The large build's testbench took about
 37 minutes to compile here, beside other builds, and relinks in about a
 minute after a testbench change.
+
+Two DMA engines
+~~~~~~~~~~~~~~~
+
+With the DMA split into a load engine and a store engine, the generator
+draws its wait masks over five units, and the model checks every program it
+runs for ops that touch a common line or byte with no unit or wait bit
+between them. A program hazard fails the test.
+
+We first ran the small group against the RTL from before the split, with
+the model's check in place. Only ``step_mini`` drew a hazard (a store and a
+later load of the same memory bytes with no store engine bit, in the step
+program of ``dv/step``), and seeds 2 to 5 of the five random tests drew
+none. On the wired two-engine RTL at seed 1, ``make -C dv/tb run`` on the
+small build passed 59 of 60 tests and the self-check. ``step_mini`` failed
+on the same hazard, which is a fault of the step program and not of the
+block. Seeds 2 to 5 of ``rand_programs``, ``rand_aborts``, ``rand_faults``,
+``rand_scenario`` and ``rand_commit`` passed 20 of 20, run one at a time
+with the testbench binary. ``make coverage`` was not run, and the large
+build's testbench was not built.
+
+Summed over those 25 random runs, the inference doorbells found the
+training load engine busy 119 times and the store engine 68 times, aborts
+of a running step found them busy 19 and 18 times, and 34,408 ops were free
+to overlap an earlier op of another unit. ``stats_counters`` compared both
+engines' busy counters of both classes exactly with the monitor, and the
+monitor saw a training load and a training store held in the same cycle.
+
+The known-failure group holds ``vec_loss_flag_infer``. The reference model
+copies the training step's loss flag into the status word of every job,
+while the specification reports it for training jobs only and as 0 for
+inference jobs. The block writes 0, the test's own check of the flag
+passes, and the memory compare fails on the one status byte. The test
+moves to the small group once the model is fixed.
 
 Measured results
 ----------------
