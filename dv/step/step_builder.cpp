@@ -409,18 +409,18 @@ Foot footprint(const uint8_t* line, const std::array<uint32_t, kNumArgs>& args) 
   switch (line[0]) {
     case OPC_DMA: {
       DmaOp op = decode_dma(line);
-      f.unit = 0;
+      const bool store = op.hdr.subop == DMA_STORE;
+      f.unit = store ? UNIT_STORE : UNIT_LOAD;
       uint64_t offset = op.mem_offset;
       if (op.mflags & DMA_MF_ARG) offset += uint64_t(int64_t(int32_t(args[op.arg])));
       const uint64_t key = (uint64_t(op.entry) << 40) + offset;
-      const bool store = op.hdr.subop == DMA_STORE;
       add_rows(store ? f.mw : f.mr, key, op.rows, op.mem_pitch, op.row_bytes);
       add_rows(store ? f.sr : f.sw, op.spad_line, op.rows, op.spad_pitch, (op.row_bytes + 63) / 64);
       break;
     }
     case OPC_GEMM: {
       GemmOp op = decode_gemm(line);
-      f.unit = 1;
+      f.unit = UNIT_GEMM;
       const uint64_t M = op.m, N = op.n, K = op.k;
       const bool at = op.hdr.subop == GEMM_ATB, bt = op.hdr.subop == GEMM_ABT;
       ref_rows(f.sr, op.a, at ? K : M, row_lines_of(at ? M : K, op.a.fmt));
@@ -430,7 +430,7 @@ Foot footprint(const uint8_t* line, const std::array<uint32_t, kNumArgs>& args) 
     }
     case OPC_VEC: {
       VecOp op = decode_vec(line);
-      f.unit = 2;
+      f.unit = UNIT_VEC;
       const uint64_t rows = op.rows;
       auto full = [&](std::vector<Range>& v, unsigned i, bool one_row = false) {
         ref_rows(v, op.r[i], one_row ? 1 : rows, row_lines_of(op.cols, op.r[i].fmt));
@@ -481,7 +481,7 @@ Foot footprint(const uint8_t* line, const std::array<uint32_t, kNumArgs>& args) 
     }
     case OPC_OPT: {
       OptOp op = decode_opt(line);
-      f.unit = 3;
+      f.unit = UNIT_OPT;
       const uint64_t l32 = (uint64_t(op.count) * 4 + 63) / 64, l16 = (uint64_t(op.count) * 2 + 63) / 64;
       auto flat = [&](std::vector<Range>& v, unsigned i, uint64_t lines) {
         v.push_back({op.r[i].line, op.r[i].line + lines});
@@ -512,14 +512,26 @@ bool conflict(const Foot& x, const Foot& y) {
 
 uint64_t ceil_div(uint64_t a, uint64_t b) { return (a + b - 1) / b; }
 
+bool is_engine(unsigned unit) { return unit == UNIT_LOAD || unit == UNIT_STORE; }
+
 // COST MODEL
-// Busy cycles of one op. DMA moves a 16-byte beat a cycle after a fixed
-// start and, for stores, the write-response wait. A GEMM streams ARRAY rows
-// per K-step and output tile. The vector unit makes one pass over a row per
-// input read, VECTOR_LANES elements a cycle. The optimizer takes a line group
-// a cycle for each tensor it reads.
+// Each DMA engine has its own AXI channel of one 16-byte beat a cycle. An op
+// pays its check and resolution, then the read latency (load) or the
+// scratchpad read (store) before its first beat, and a store answers at the
+// B response of its last burst. Those fixed costs add up to 80 cycles for a
+// load and 120 for a store, as for the single DMA before, so a lone op costs
+// what it did. A GEMM streams ARRAY rows per K-step and output tile. The
+// vector unit makes one pass over a row per input read, VECTOR_LANES
+// elements a cycle. The optimizer takes a line group a cycle for each tensor
+// it reads.
+constexpr uint64_t kDmaSetup = 16;       // check and version-table resolution
+constexpr uint64_t kLoadLead = 64;       // AR to the first R beat
+constexpr uint64_t kStoreLead = 8;       // scratchpad read ahead of the first W beat
+constexpr uint64_t kStoreTail = 96;      // last W beat to its B response
+constexpr uint64_t kBurstsAhead = 256;   // beats of 16 bursts in flight
+
 struct Cost {
-  uint64_t cycles = 0, mac = 0, bytes = 0;
+  uint64_t cycles = 0, mac = 0, beats = 0;
 };
 
 Cost op_cost(const uint8_t* line, unsigned array, unsigned lanes) {
@@ -527,8 +539,7 @@ Cost op_cost(const uint8_t* line, unsigned array, unsigned lanes) {
   switch (line[0]) {
     case OPC_DMA: {
       DmaOp op = decode_dma(line);
-      c.bytes = 16 * uint64_t(op.rows) * ceil_div(op.row_bytes, 16);
-      c.cycles = c.bytes / 16 + (op.hdr.subop == DMA_STORE ? 120 : 80);
+      c.beats = uint64_t(op.rows) * ceil_div(op.row_bytes, 16);
       break;
     }
     case OPC_GEMM: {
@@ -571,24 +582,41 @@ Cost op_cost(const uint8_t* line, unsigned array, unsigned lanes) {
 
 // ISSUE MODEL
 // The sequencer as the specification describes it: ops issue in program
-// order, one at a time, to an idle unit, once every unit in the wait mask has
-// completed all it was given. An op is known complete once a later op waited
+// order into a unit slot, once every unit in the wait mask has completed all
+// it was given. GEMM, vector and optimizer hold one op. A DMA engine holds
+// two and takes the second when the first has issued its last burst, so its
+// beats follow with no gap. An op is known complete once a later op waited
 // on its unit, and so is everything that op waited for.
 struct Issue {
+  static constexpr size_t kNone = ~size_t{0};
   struct Dyn {
     Foot foot;
-    std::array<size_t, 4> known{};
+    std::array<size_t, kNumUnits> known{};
+    uint64_t issue = 0, take = 0, data_end = 0, done = 0;
+    uint64_t cycles = 0, beats = 0;
+    size_t issue_by = kNone;    // op whose answer set the issue, none for the op ahead
+    bool channel_bound = false;  // first beat waited for the engine's previous op
+    size_t engine_prev = kNone;
   };
   std::vector<Dyn> dyn;
-  std::array<std::vector<size_t>, 4> by_unit;
-  std::array<size_t, 4> known{};
-  std::array<uint64_t, 4> free{};  // end of the last op of each unit
-  uint64_t last = 0;              // issue cycle of the last op
+  std::array<std::vector<size_t>, kNumUnits> by_unit;
+  std::array<size_t, kNumUnits> known{};
+  std::array<uint64_t, kNumUnits> held_until{};  // end of the unit's busy time so far
   Estimate est;
 
+  uint64_t done_of(unsigned unit) const { return by_unit[unit].empty() ? 0 : dyn[by_unit[unit].back()].done; }
+
+  // Op whose answer frees a place in the unit's slot.
+  size_t slot_op(unsigned unit) const {
+    const size_t depth = is_engine(unit) ? 2 : 1;
+    const auto& ops = by_unit[unit];
+    return ops.size() < depth ? kNone : ops[ops.size() - depth];
+  }
+
+  // A DMA engine runs its own ops in op order, so it needs no bit of its own.
   uint8_t mask_for(const Foot& f, uint8_t mask) const {
-    for (unsigned v = 0; v < 4; v++) {
-      if (mask & (1u << v)) continue;
+    for (unsigned v = 0; v < kNumUnits; v++) {
+      if (mask & (1u << v) || (v == f.unit && is_engine(v))) continue;
       for (size_t i = known[v]; i < by_unit[v].size(); i++) {
         if (conflict(f, dyn[by_unit[v][i]].foot)) {
           mask |= uint8_t(1u << v);
@@ -599,35 +627,120 @@ struct Issue {
     return mask;
   }
 
-  uint64_t issue_at(const Foot& f, uint8_t mask) const {
-    uint64_t t = std::max(last + 1, free[f.unit]);
-    for (unsigned v = 0; v < 4; v++)
-      if (mask & (1u << v)) t = std::max(t, free[v]);
+  uint64_t issue_at(const Foot& f, uint8_t mask, size_t* by = nullptr) const {
+    uint64_t t = dyn.empty() ? 0 : dyn.back().issue + 1;
+    size_t bound = kNone;
+    auto after = [&](size_t op) {
+      if (op != kNone && dyn[op].done > t) {
+        t = dyn[op].done;
+        bound = op;
+      }
+    };
+    after(slot_op(f.unit));
+    for (unsigned v = 0; v < kNumUnits; v++)
+      if (mask & (1u << v) && !by_unit[v].empty()) after(by_unit[v].back());
+    if (by) *by = bound;
     return t;
   }
 
+  // First beat of a DMA op on its engine's channel. The engine takes the op
+  // once its previous op has issued its last burst, 16 bursts ahead of that
+  // op's last beat.
+  uint64_t first_beat_at(unsigned unit, uint64_t issue, uint64_t* take = nullptr, bool* queued = nullptr) const {
+    const uint64_t lead = kDmaSetup + (unit == UNIT_LOAD ? kLoadLead : kStoreLead);
+    uint64_t taken = issue, beat = issue + lead;
+    bool behind = false;
+    if (!by_unit[unit].empty()) {
+      const Dyn& prev = dyn[by_unit[unit].back()];
+      taken = std::max(issue, std::max(prev.data_end - std::min(prev.beats, kBurstsAhead), prev.take));
+      beat = taken + lead;
+      behind = prev.data_end >= beat;
+      beat = std::max(beat, prev.data_end);
+    }
+    if (take) *take = taken;
+    if (queued) *queued = behind;
+    return beat;
+  }
+
+  // When the op would start its work: its first beat for a DMA op, its
+  // issue otherwise.
+  uint64_t start_at(const Foot& f, uint8_t mask) const {
+    const uint64_t t = issue_at(f, mask);
+    return is_engine(f.unit) ? first_beat_at(f.unit, t) : t;
+  }
+
   void add(Foot f, uint8_t mask, const Cost& cost) {
-    std::array<size_t, 4> next = known;
-    for (unsigned v = 0; v < 4; v++) {
+    std::array<size_t, kNumUnits> next = known;
+    for (unsigned v = 0; v < kNumUnits; v++) {
       if (!(mask & (1u << v)) || by_unit[v].empty()) continue;
       next[v] = std::max(next[v], by_unit[v].size());
       const Dyn& prior = dyn[by_unit[v].back()];
-      for (unsigned w = 0; w < 4; w++) next[w] = std::max(next[w], prior.known[w]);
+      for (unsigned w = 0; w < kNumUnits; w++) next[w] = std::max(next[w], prior.known[w]);
     }
     known = next;
-    const uint64_t t = issue_at(f, mask);
-    last = t;
-    free[f.unit] = t + cost.cycles;
-    est.cycles = std::max(est.cycles, free[f.unit]);
-    est.busy[f.unit] += cost.cycles;
-    est.mac += cost.mac;
-    est.dma_bytes += cost.bytes;
-    est.dma_ops += f.unit == 0;
+
     Dyn x;
+    const unsigned u = f.unit;
+    x.issue = issue_at(f, mask, &x.issue_by);
+    x.take = x.issue;
+    x.cycles = cost.cycles;
+    x.beats = cost.beats;
+    if (is_engine(u)) {
+      const bool load = u == UNIT_LOAD;
+      const uint64_t first_beat = first_beat_at(u, x.issue, &x.take, &x.channel_bound);
+      if (!by_unit[u].empty()) x.engine_prev = by_unit[u].back();
+      x.data_end = first_beat + x.beats;
+      x.done = x.data_end + (load ? 0 : kStoreTail);
+      (load ? est.load_bytes : est.store_bytes) += 16 * x.beats;
+      (load ? est.load_ops : est.store_ops)++;
+    } else {
+      x.done = x.issue + x.cycles;
+    }
+    if (x.done > std::max(x.take, held_until[u])) est.busy[u] += x.done - std::max(x.take, held_until[u]);
+    held_until[u] = std::max(held_until[u], x.done);
+    est.cycles = std::max(est.cycles, x.done);
+    est.mac += cost.mac;
+
     x.foot = std::move(f);
     x.known = known;
-    by_unit[x.foot.unit].push_back(dyn.size());
+    by_unit[u].push_back(dyn.size());
     dyn.push_back(std::move(x));
+  }
+
+  // Walks back from the last answer along whatever set each time, and
+  // charges every stretch to the unit that was working or to in-order issue.
+  void critical_path() {
+    est.path.fill(0);
+    if (dyn.empty()) return;
+    size_t j = 0;
+    for (size_t i = 0; i < dyn.size(); i++)
+      if (dyn[i].done >= dyn[j].done) j = i;
+    enum { kDone, kLastBeat, kIssued } at = kDone;
+    while (true) {
+      const Dyn& x = dyn[j];
+      const unsigned u = x.foot.unit;
+      if (at == kDone) {
+        est.path[u] += x.done - (is_engine(u) ? x.data_end : x.issue);
+        at = is_engine(u) ? kLastBeat : kIssued;
+      } else if (at == kLastBeat) {
+        if (x.channel_bound) {
+          est.path[u] += x.data_end - dyn[x.engine_prev].data_end;
+          j = x.engine_prev;
+        } else {
+          est.path[u] += x.data_end - x.issue;
+          at = kIssued;
+        }
+      } else if (x.issue_by != kNone) {
+        j = x.issue_by;
+        at = kDone;
+      } else if (j == 0) {
+        est.path[kNumUnits] += x.issue;
+        break;
+      } else {
+        est.path[kNumUnits] += x.issue - dyn[j - 1].issue;
+        j--;
+      }
+    }
   }
 };
 
@@ -638,9 +751,10 @@ struct Issue {
 // its lines or bytes (read after write, write after read or write), unless
 // that op is already known complete: an op with a unit's bit issues only
 // after every earlier op of that unit completed, and so after everything
-// those ops waited for. Same-unit pairs get the bit too, although a unit
-// answers an op only after its writes, because it costs nothing: the op
-// waits for its own unit anyway.
+// those ops waited for. GEMM, vector and optimizer ops also get the bit of
+// their own unit, which costs nothing because such a unit holds one op. A
+// DMA engine holds two and runs them in op order, so its own bit would only
+// keep the second op out.
 unsigned Builder::finalize() {
   Issue model;
   std::array<uint32_t, kNumArgs> args{};
@@ -675,15 +789,18 @@ unsigned Builder::finalize() {
     model.add(std::move(f), line[1], op_cost(line, array_, lanes_));
     pc++;
   }
+  model.critical_path();
   estimate_ = model.est;
   return executed;
 }
 
 // LIST SCHEDULING
 // Within each stretch of ops that run once, the next op is the one that can
-// issue first on the issue model, among the ops whose predecessors are all
+// start first on the issue model, among the ops whose predecessors are all
 // placed and that lie within a window past the oldest unplaced op. Ties keep
-// program order.
+// program order. A DMA op counts from its first beat, not from its entry
+// into the engine: a load placed as soon as the engine has room would make
+// every later op that waits on the load engine wait for it too.
 void Builder::reorder() {
   constexpr size_t kReorderWindow = 48;  // ops past the oldest unplaced one
   std::vector<bool> in_loop(ops.size(), false);
@@ -720,10 +837,11 @@ void Builder::reorder() {
     // are state that footprints do not show.
     std::vector<unsigned> waiting(n, 0);
     std::vector<std::vector<size_t>> followers(n);
-    std::array<size_t, 4> prev_of_unit{n, n, n, n};
+    std::array<size_t, kNumUnits> prev_of_unit;
+    prev_of_unit.fill(n);
     for (size_t i = 0; i < n; i++) {
       const unsigned u = feet[i].unit;
-      const bool ordered = u == 2 || u == 3;
+      const bool ordered = u == UNIT_VEC || u == UNIT_OPT;
       for (size_t j = 0; j < i; j++) {
         const bool chained = ordered && j == prev_of_unit[u];
         if (!chained && !conflict(feet[i], feet[j])) continue;
@@ -746,7 +864,7 @@ void Builder::reorder() {
       for (size_t i = oldest; i < n && i < oldest + kReorderWindow; i++) {
         if (placed[i] || waiting[i] != 0) continue;
         const uint8_t mask = model.mask_for(feet[i], 0);
-        const uint64_t t = model.issue_at(feet[i], mask);
+        const uint64_t t = model.start_at(feet[i], mask);
         if (pick == n || t < best) {
           pick = i;
           best = t;

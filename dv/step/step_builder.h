@@ -54,13 +54,17 @@ struct Buf {
 };
 
 // Cycles of one run on a simple cost model of the units, for choosing an
-// op order and for reports. The RTL figures come from the testbench.
+// op order and for reports. The RTL figures come from the testbench. Units
+// are indexed as the wait-mask bits (load, GEMM, vector, optimizer, store).
 struct Estimate {
   uint64_t cycles = 0;
-  std::array<uint64_t, 4> busy{};  // DMA, GEMM, vector, optimizer
+  std::array<uint64_t, snr::kNumUnits> busy{};      // cycles holding at least one op
+  std::array<uint64_t, snr::kNumUnits + 1> path{};  // critical path by unit, then in-order issue
   uint64_t mac = 0;
-  uint64_t dma_bytes = 0;
-  unsigned dma_ops = 0;
+  uint64_t load_bytes = 0;
+  uint64_t store_bytes = 0;
+  unsigned load_ops = 0;
+  unsigned store_ops = 0;
 };
 
 unsigned fmt_size(uint8_t fmt);

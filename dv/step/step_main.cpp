@@ -132,12 +132,23 @@ struct Headroom {
 bool run_ops(Model& m, std::mt19937_64* rng, std::map<std::string, Headroom>* headroom, const StepImage& im,
              std::string* error) {
   Job& job = m.job[CLS_TRAIN];
-  std::array<std::vector<UnitOp>, 4> queue;
-  std::array<uint64_t, 4> issued{}, completed{};
+  std::array<std::vector<UnitOp>, kNumUnits> queue;
+  std::array<uint64_t, kNumUnits> issued{}, completed{};
   uint32_t pc = 0;
   bool fetch_done = false;
 
-  auto unit_of = [](uint8_t opcode) { return opcode == OPC_DMA ? 0 : opcode == OPC_GEMM ? 1 : opcode == OPC_VEC ? 2 : 3; };
+  auto unit_of = [](const OpLine& line) -> unsigned {
+    switch (line[0]) {
+      case OPC_DMA:
+        return line[3] == DMA_STORE ? UNIT_STORE : UNIT_LOAD;
+      case OPC_GEMM:
+        return UNIT_GEMM;
+      case OPC_VEC:
+        return UNIT_VEC;
+      default:
+        return UNIT_OPT;
+    }
+  };
   auto record = [&](const OpLine& line, const OpResult& r, uint32_t pc_of) {
     if (!headroom) return;
     const std::string note = im.notes[pc_of % im.notes.size()];
@@ -194,17 +205,18 @@ bool run_ops(Model& m, std::mt19937_64* rng, std::map<std::string, Headroom>* he
       }
       if (line[0] == OPC_COMMIT || line[0] == OPC_END) {
         bool idle = true;
-        for (unsigned u = 0; u < 4; u++) idle = idle && queue[u].empty();
+        for (unsigned u = 0; u < kNumUnits; u++) idle = idle && queue[u].empty();
         if (idle) fetch_done = true;
         break;
       }
       bool ready = true;
-      for (unsigned u = 0; u < 4; u++)
+      for (unsigned u = 0; u < kNumUnits; u++)
         if ((line[1] >> u) & 1) ready = ready && completed[u] == issued[u];
-      const unsigned unit = unit_of(line[0]);
-      if (!ready || queue[unit].size() >= 2) break;
+      const unsigned unit = unit_of(line);
+      const size_t held = unit == UNIT_LOAD || unit == UNIT_STORE ? 2 : 1;
+      if (!ready || queue[unit].size() >= held) break;
       bool any_busy = false;
-      for (unsigned v = 0; v < 4; v++) any_busy = any_busy || !queue[v].empty();
+      for (unsigned v = 0; v < kNumUnits; v++) any_busy = any_busy || !queue[v].empty();
       if (rng && any_busy && (*rng)() % 3 == 0) break;  // fetch hesitates now and then
       UnitOp op;
       if (line[0] == OPC_DMA) {
@@ -226,7 +238,7 @@ bool run_ops(Model& m, std::mt19937_64* rng, std::map<std::string, Headroom>* he
 
     // units: advance one unit's head op
     std::vector<unsigned> busy;
-    for (unsigned u = 0; u < 4; u++)
+    for (unsigned u = 0; u < kNumUnits; u++)
       if (!queue[u].empty()) busy.push_back(u);
     if (busy.empty()) {
       if (!progressed) {
@@ -290,10 +302,16 @@ void describe(const StepImage& im) {
               p.resident ? "resident working copies and accumulators" : "everything streamed");
   const Estimate& e = im.estimate;
   auto pct = [&](uint64_t part) { return e.cycles ? 100.0 * double(part) / double(e.cycles) : 0.0; };
-  std::printf("cost model: %llu cycles a step, busy DMA %.1f%%, GEMM %.1f%%, vector %.1f%%, optimizer %.1f%%, "
-              "MAC active %.1f%%; DMA %u ops, %llu bytes\n",
-              (unsigned long long)e.cycles, pct(e.busy[0]), pct(e.busy[1]), pct(e.busy[2]), pct(e.busy[3]), pct(e.mac),
-              e.dma_ops, (unsigned long long)e.dma_bytes);
+  std::printf("cost model: %llu cycles a step, busy load %.1f%%, GEMM %.1f%%, vector %.1f%%, optimizer %.1f%%, "
+              "store %.1f%%, MAC active %.1f%%\n",
+              (unsigned long long)e.cycles, pct(e.busy[UNIT_LOAD]), pct(e.busy[UNIT_GEMM]), pct(e.busy[UNIT_VEC]),
+              pct(e.busy[UNIT_OPT]), pct(e.busy[UNIT_STORE]), pct(e.mac));
+  std::printf("cost model: loads %u ops, %llu bytes; stores %u ops, %llu bytes\n", e.load_ops,
+              (unsigned long long)e.load_bytes, e.store_ops, (unsigned long long)e.store_bytes);
+  std::printf("cost model: critical path load %.1f%%, GEMM %.1f%%, vector %.1f%%, optimizer %.1f%%, store %.1f%%, "
+              "in-order issue %.1f%%\n",
+              pct(e.path[UNIT_LOAD]), pct(e.path[UNIT_GEMM]), pct(e.path[UNIT_VEC]), pct(e.path[UNIT_OPT]),
+              pct(e.path[UNIT_STORE]), pct(e.path[kNumUnits]));
 }
 
 StatusWord run_step(Bench& b, unsigned step_index) {
