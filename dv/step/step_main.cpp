@@ -369,12 +369,36 @@ int mode_run(const Options& o) {
   for (unsigned trial = 0; trial < 2; trial++)
     check(interleaved(b.image, o.seed + trial), "interleaved units give the same scratchpad, memory and registers (seed " +
                                                     std::to_string(o.seed + trial) + ")");
-  StepImage loose = b.image;
-  for (OpLine& line : loose.program) line[1] = 0;
-  for (Segment& s : loose.memory)
-    if (s.addr == loose.prog_addr)
-      for (size_t i = 0; i < loose.program.size(); i++) s.bytes[i * kLineBytes + 1] = 0;
+  // Copies of the image with some wait bits cleared in every op line.
+  auto without = [&](uint8_t bits) {
+    StepImage im = b.image;
+    for (OpLine& line : im.program) line[1] &= uint8_t(~bits);
+    for (Segment& s : im.memory)
+      if (s.addr == im.prog_addr)
+        for (size_t i = 0; i < im.program.size(); i++) s.bytes[i * kLineBytes + 1] = im.program[i][1];
+    return im;
+  };
+  const StepImage loose = without(0xFF);
   check(!interleaved(loose, o.seed), "the same run without wait masks differs");
+
+  // The model's hazard check, which would stop the first run, must also
+  // find the conflicts that the load and store bits carry.
+  auto hazards = [&](const StepImage& im) {
+    Model other(build_of(o.build));
+    std::vector<Hazard> log;
+    other.hazard_log = &log;
+    Host host(other, im);
+    host.setup();
+    host.post(0, b.c);
+    other.run_all();
+    return log.size();
+  };
+  check(hazards(b.image) == 0, "the model finds no program hazard");
+  for (unsigned unit : {UNIT_LOAD, UNIT_STORE}) {
+    const size_t found = hazards(without(uint8_t(1u << unit)));
+    check(found > 0, std::string("the model finds hazards without the ") + unit_name(unit) + " bit (" +
+                         std::to_string(found) + ")");
+  }
   return failures ? 1 : 0;
 }
 

@@ -180,7 +180,7 @@ Program StepBench::infer_program(unsigned adapter) const {
   g.a = ref(a_line, 1, SNR_FMT_INT16);
   g.b = ref(b_line, 1, SNR_FMT_INT16);
   g.c = ref(c_line, c_pitch, SNR_FMT_INT16);
-  p.gemm(SNR_WAIT_DMA, g);
+  p.gemm(1u << SNR_UNIT_LOAD, g);
   DmaArgs out;
   out.store = true;
   out.entry = kEntryInferOut;
@@ -343,11 +343,12 @@ std::string StepBench::log_line(unsigned index, uint64_t slot) {
 // others could cover.
 class StepProfile {
  public:
-  static constexpr unsigned kUnits = 4;  // DMA, GEMM, vector, optimizer
+  static constexpr unsigned kUnits = SNR_NUM_STAT_UNITS;  // load, GEMM, vector, optimizer, store
   static constexpr uint64_t kInterval = 32;
 
   explicit StepProfile(Harness& harness) : h(harness) {
-    bytes_ = h.dma_bytes();
+    loaded_ = h.stat(SNR_STAT_BYTES_LOADED);
+    stored_ = h.stat(SNR_STAT_BYTES_STORED);
     last_ = sample_counters();
   }
 
@@ -356,7 +357,7 @@ class StepProfile {
     const uint64_t window = uint32_t(now[0] - last_[0]);
     std::array<uint64_t, kUnits> busy{};
     for (unsigned u = 0; u < kUnits; ++u) busy[u] = std::min<uint64_t>(uint32_t(now[u + 1] - last_[u + 1]), window);
-    const uint64_t mac = uint32_t(now[5] - last_[5]);
+    const uint64_t mac = uint32_t(now[kUnits + 1] - last_[kUnits + 1]);
     cycles_ += window;
     samples_++;
     mac_ += mac;
@@ -414,16 +415,17 @@ class StepProfile {
       advance(kInterval);
     }
     sample();
-    bytes_ = h.dma_bytes() - bytes_;
+    loaded_ = h.stat(SNR_STAT_BYTES_LOADED) - loaded_;
+    stored_ = h.stat(SNR_STAT_BYTES_STORED) - stored_;
   }
 
   uint64_t cycles() const { return cycles_; }
   uint64_t busy(unsigned unit) const { return busy_[unit]; }
   uint64_t mac() const { return mac_; }
-  uint64_t dma_bytes() const { return bytes_; }
+  uint64_t dma_bytes() const { return loaded_ + stored_; }
 
   std::string report() const {
-    static const char* const names[kUnits] = {"DMA", "GEMM", "vector", "optimizer"};
+    static const char* const names[kUnits] = {"load", "GEMM", "vector", "optimizer", "store"};
     auto pct = [&](uint64_t part, uint64_t whole) { return whole ? 100.0 * double(part) / double(whole) : 0.0; };
     char text[160];
     std::string out;
@@ -435,8 +437,10 @@ class StepProfile {
     }
     std::snprintf(text, sizeof text, ", MAC active %.1f%%\n", pct(mac_, cycles_));
     out += text;
-    std::snprintf(text, sizeof text, "          DMA moved %llu bytes, %.2f bytes per DMA busy cycle\n",
-                  static_cast<unsigned long long>(bytes_), busy_[0] ? double(bytes_) / double(busy_[0]) : 0.0);
+    std::snprintf(text, sizeof text,
+                  "          loaded %llu bytes, %.2f per load busy cycle; stored %llu bytes, %.2f per store busy cycle\n",
+                  static_cast<unsigned long long>(loaded_), per_cycle(loaded_, busy_[SNR_UNIT_LOAD]),
+                  static_cast<unsigned long long>(stored_), per_cycle(stored_, busy_[SNR_UNIT_STORE]));
     out += text;
     out += "          busy time overlapping another unit:";
     for (unsigned u = 0; u < kUnits; ++u) {
@@ -451,7 +455,9 @@ class StepProfile {
   }
 
  private:
-  using Counters = std::array<uint32_t, 6>;  // cycles, four units, MAC active
+  using Counters = std::array<uint32_t, kUnits + 2>;  // cycles, every unit, MAC active
+
+  static double per_cycle(uint64_t bytes, uint64_t cycles) { return cycles ? double(bytes) / double(cycles) : 0.0; }
 
   Counters sample_counters() {
     Counters c{};
@@ -460,13 +466,13 @@ class StepProfile {
       c[1 + u] = h.reg_read(SNR_REG_STAT_LO(SNR_STAT_BUSY(SNR_CLASS_TRAIN, u))) +
                  h.reg_read(SNR_REG_STAT_LO(SNR_STAT_BUSY(SNR_CLASS_INFER, u)));
     }
-    c[5] = h.reg_read(SNR_REG_STAT_LO(SNR_STAT_MAC_ACTIVE));
+    c[kUnits + 1] = h.reg_read(SNR_REG_STAT_LO(SNR_STAT_MAC_ACTIVE));
     return c;
   }
 
   Harness& h;
   Counters last_{};
-  uint64_t cycles_ = 0, samples_ = 0, mac_ = 0, bytes_ = 0, idle_lo_ = 0, idle_hi_ = 0;
+  uint64_t cycles_ = 0, samples_ = 0, mac_ = 0, loaded_ = 0, stored_ = 0, idle_lo_ = 0, idle_hi_ = 0;
   std::array<uint64_t, kUnits> busy_{}, overlap_lo_{}, overlap_hi_{};
 };
 
