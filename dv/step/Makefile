@@ -35,9 +35,12 @@ $(OBJ_DIR):
 	mkdir -p $@
 
 # STEP TARGETS
+# The large build's reference program is the written-out, reordered one
+# that train20 runs.
 run: $(BIN)
 	$(BIN) run --build small --case $(CASES)/mini
 	$(BIN) run --build small --case $(CASES)/reference
+	$(BIN) run --build large --case $(CASES)/reference
 
 # Each build's gradients go to their own folder, then the comparison.
 grad: $(BIN)
