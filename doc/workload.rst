@@ -113,43 +113,142 @@ the memory bytes (per tensor entry) that it reads and writes. An op gets
 the bit of every unit that ran an earlier op touching the same lines or
 bytes (read after write, write after read, write after write), unless that
 op is already known to be complete because a later op waited on its unit.
-Memory conflicts put the DMA bit on a load that reads what an earlier
-store wrote. Same-unit pairs get the bit too. A unit never overlaps two of
-its own ops, so the bit is not needed for them, but it costs nothing
-because an op waits for its own unit anyway.
+The DMA is two units, the load engine (bit 0) and the store engine (bit 4),
+so the usual cases come out as follows:
+
+=============================================  ==============================
+op                                             waits on
+=============================================  ==============================
+GEMM, vector or optimizer op reading lines     load engine
+that a load wrote
+load into lines that a store still reads       store engine
+load of memory that a store wrote (a spill     store engine
+read back)
+store of lines that a GEMM, vector or          that unit
+optimizer op wrote
+store into memory that a load still reads      load engine
+load after a load, store after a store         no bit
+=============================================  ==============================
+
+A DMA engine applies its own ops in op order, so a DMA op never takes the
+bit of its own engine. That bit would keep the engine from taking its
+second op, and the next transfer would wait for the last response of the
+one before. GEMM, vector and optimizer ops keep the bit of their own unit,
+which costs nothing because each of those units holds one op at a time.
+
+Memory conflicts are found by entry and offset, so the load of a master and
+the store of its new value to the shadow count as a conflict although the
+version table sends them to different regions. The extra bit does not show
+in the program, because the optimizer op between them already waited on
+the load.
 
 Op order
 ~~~~~~~~
 
-The sequencer issues in program order, one op per unit, and a wait bit
-waits for every op already sent to that unit. A load placed ahead of a
-GEMM therefore makes that GEMM wait for it, and a store that waits for a
-vector op holds back every later op. The builder orders the ops of a
-written-out program so the units overlap:
+The sequencer issues in program order, and a wait bit waits for every op
+already sent to that unit. GEMM, vector and optimizer take one op at a
+time. Each DMA engine holds two and starts the bursts of the second as soon
+as the first has issued its last burst. A load placed ahead of a GEMM
+therefore makes that GEMM wait for it, and a store that waits for a vector
+op holds back every later op. The builder orders the ops of a written-out
+program so the units overlap:
 
 * Each op has as predecessors every earlier op that touches the same
   scratchpad lines or memory bytes, and on the vector unit and the
   optimizer the previous op of that unit. Table loads, the loss register
   and the norm register are state that footprints do not show, so those
   two units keep their order. DMA and GEMM ops may pass each other.
-* The next op is the one that could issue first on a model of the
+* The next op is the one that could start first on a model of the
   sequencer, among the ops whose predecessors are placed and that lie
   within 48 ops of the oldest unplaced one. Ties keep program order.
-* The model charges a DMA op one 16-byte beat a cycle plus 80 cycles (120
-  for a store), a GEMM ``ARRAY`` cycles per K-step and output tile plus its
-  fill, a vector op one pass over the row per read, ``VECTOR_LANES``
-  elements a cycle, and the optimizer a line group a cycle for each tensor
-  it reads.
+* A DMA op starts at its first beat on its engine's channel, not when it
+  enters the engine. An engine with a free place would otherwise pull every
+  load forward, and each GEMM that waits on the load engine would then wait
+  for all of them.
+
+The cost model gives each engine its own channel of one 16-byte beat a
+cycle, so loads and stores run full duplex:
+
+==========================  ===================================================
+unit                        cycles
+==========================  ===================================================
+load engine                 16 for the check and the version table, 64 to the
+                            first R beat, then one beat a cycle
+store engine                16 for the check and the version table, 8 for the
+                            scratchpad read, one beat a cycle, then 96 to the
+                            last B response
+GEMM                        ``ARRAY`` per K-step and output tile, plus
+                            ``3 * ARRAY + 40`` of fill
+vector unit                 one pass over the row per read, ``VECTOR_LANES``
+                            elements a cycle, plus 8 a row
+optimizer                   a line group a cycle for each tensor it reads
+==========================  ===================================================
+
+An op alone on its engine therefore pays 80 cycles (120 for a store) on top
+of its beats, as the single DMA did in the model before. The engine takes
+its next op when the one ahead has issued its last burst, which is 16
+bursts (256 beats) before that op's last beat, so back-to-back ops on one
+engine leave no gap.
 
 Every conflicting pair keeps its order, so the reordered program computes
 exactly what the written one does, and the wait masks are then set from
-the new order as above. The next load can then run under the current GEMM,
-because it is placed after that GEMM has issued. The buffers are handed out
-before the reordering, so how far a load can move ahead is set by when its
-lines were last read, which is why the next-fit allocation matters.
+the new order as above. The buffers are handed out before the reordering,
+so how far a load can move ahead is set by when its lines were last read,
+which is why the next-fit allocation matters.
 
-``step_main plan`` prints the cost-model figures of a build's program and
-the DMA bytes of each op note.
+``step_main plan`` prints the cost-model figures of a build's program, the
+DMA bytes of each op note, and the critical path of the model split by the
+unit that was working, found by walking back from the last answer along
+whatever set each op's issue and first beat.
+
+Schedule on two engines
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With the two engines the transfers of a step overlap as follows:
+
+* In the forward and backward passes, the spills of a row chunk (``q``,
+  ``k``, ``v``, ``ctx``, ``xhat``, ``g``, ``gd``, ``dz``) leave on the store
+  engine while the load engine brings the next W1 or W2 chunk or the next
+  spilled operand, and both run under the GEMMs and vector ops of the chunk.
+* In the weight-gradient passes the load engine reads the saved activations
+  back and the store engine is idle.
+* In the optimizer pass the new master, momentum and working copy of one
+  chunk are stored while the master and momentum of the next chunk load.
+
+On the cost model of the large build, half of the store beats fall
+alongside load beats, and two thirds of the beats of either engine fall
+beside GEMM, vector or optimizer work.
+
+===================================  ===========  ===========  ===========
+cost model, large build              one DMA      two engines  two engines
+                                                  same order   reordered
+===================================  ===========  ===========  ===========
+cycles per step                      1,298,947    1,296,568    1,227,579
+DMA busy (one DMA)                   76.4%
+load engine busy                                  52.3%        55.5%
+store engine busy                                 22.7%        23.8%
+GEMM busy                            50.1%        50.2%        53.0%
+vector busy                          36.0%        36.0%        38.1%
+MAC active                           43.8%        43.9%        46.4%
+===================================  ===========  ===========  ===========
+
+The first column is the previous model and program, the second the same
+op order on the two-engine model, and the third the program reordered on
+the two-engine model. The step moves 10.68 MB in 283 loads and 4.39 MB in
+226 stores. The mini case on the small build, which keeps its loops, goes
+from 431,814 to 376,858 cycles, with the load engine busy for 31.1% of
+the step, the store engine for 16.3% and the MAC active for 45.1%.
+
+These are estimates of the cost model. In it no engine sets the step any
+more: the load engine is busy for 0.68 M of the 1.23 M cycles and the store
+engine for 0.29 M. The critical path is 35% load, 37% GEMM, 21% vector, 6%
+store and 1% optimizer. The step is set by the chain of loads, GEMMs and
+vector ops within each row chunk. A GEMM that waits on the load engine
+waits for every load before it, so a load can be placed only a little
+ahead of the GEMM that needs it. A W1 or W2 chunk (4,096 beats) takes about
+as long as the GEMM it feeds (4,232 cycles), so the load engine and the
+array take turns on the critical path. The weight-gradient passes are bound
+by the load engine alone, which is busy for more than 90% of them.
 
 Memory and tensor table
 -----------------------
@@ -196,7 +295,7 @@ peak live data        19,275 lines (1.2 MiB)   1,595 lines (100 KiB)
 ====================  =======================  ======================
 
 Buffers are handed out next-fit, so a released buffer is not reused at once
-and the DMA that refills it does not wait for its last reader. Running sums
+and the load that refills it does not wait for its last reader. Running sums
 alternate between two buffers, because the specification does not say
 whether a vector op may write the lines it reads.
 
@@ -286,15 +385,21 @@ Checks
 ========  ====================================================================
 target    what it runs
 ========  ====================================================================
-run       One step of the mini and the reference case on the small build. The
-          step must commit with no step flag, a nonzero loss that did not
-          saturate, and a changed master for every trainable tensor. The
-          same step then runs on a second model with the four units working
-          side by side, each advancing its op by random numbers of work
-          units under the wait masks, and the scratchpad, every tensor
-          region and the loss, norm and flags must match the first run bit
-          for bit. Finally the run with every wait mask cleared must not
-          match, which shows that the interleaving can catch a missing bit.
+run       One step of the mini and the reference case on the small build,
+          and of the reference case on the large build. The step must
+          commit with no step flag, a nonzero loss that did not saturate,
+          and a changed master for every trainable tensor. The model's
+          program hazard check runs on every step and stops it at the first
+          pair of ops that touch a common line or byte with no unit or wait
+          bit ordering them. The same step then runs on a second model with
+          the five units working side by side, each advancing its op by
+          random numbers of work units under the wait masks, and the
+          scratchpad, every tensor region and the loss, norm and flags must
+          match the first run bit for bit. The run with every wait mask
+          cleared must not match, which shows that the interleaving can
+          catch a missing bit. Finally the hazard check must report no
+          hazard for the program and at least one once bit 0, or bit 4, is
+          cleared from every op line.
 grad      One step of the reference case on each build. The accumulators
           are read after the step and converted with their binary points,
           and ``dv/step/grad_check.py`` compares them with the NumPy float64
@@ -314,8 +419,11 @@ The testbench can compare the same lines from the RTL bit for bit.
 Results
 -------
 
-Measured on the model alone with the targets above. The results on the RTL
-follow in the next section.
+Measured on the model alone with the targets above, with the program for
+the two DMA engines. The results on the RTL follow in the next section.
+``step_main train`` (the model half of ``train20``) gives the same
+``train.log``, line for line over all twenty steps, for this program as for
+the program written for the single DMA.
 
 ==========  ===============================  =================================
 target      figure                           result
@@ -324,10 +432,9 @@ grad        worst normalized error, large    2^-8.97 (``q_b``), target 2^-7
 grad        worst normalized error, small    2^-8.97 (``q_b``), target 2^-7
 grad        best normalized error            2^-11.5 (LN2 gamma)
 grad        loss against NumPy               2.3e-4 relative
-run         interleaved runs, both cases     bit-identical, 2 seeds each
-run         interleaved runs, reference      bit-identical, 2 seeds (large-build
-            case on the large build          program, ``step_main run --build
-                                             large``, run by hand)
+run         interleaved runs, three steps    bit-identical, 2 seeds each
+run         program hazards                  none in the three steps, 821 to
+                                             831 with bit 0 or bit 4 cleared
 train20     loss, steps 0-1 to 18-19         58,493 to 34,186 (-41.6%)
 train20     steps committed                  20 of 20
 ==========  ===============================  =================================
@@ -402,8 +509,8 @@ statistics counters every 32 cycles plus the time of the reads (about 60
 cycles a sample) and print for each step:
 
 * cycles, the busy share of each unit and the MAC-active share
-* the DMA bytes counter against the DMA busy cycles, where 16 bytes a cycle
-  is the bus rate
+* the bytes loaded and stored against the busy cycles of the load and the
+  store engine, where 16 bytes a cycle is the rate of each direction
 * how much of each unit's busy time overlaps another unit, and how much of
   the step no unit is busy
 
@@ -434,7 +541,10 @@ both            first load of an inference job            81 to 412 cycles after
 ==============  ========================================  ==========================================
 
 The step figures are those of step 0 of ``make train20``. The mini step on
-the large build took 195,509 cycles before the reordering.
+the large build took 195,509 cycles before the reordering. Every figure in
+this table and in the two sections after it was measured with the single
+DMA, before the load and store engines were split. The figures for the two
+engines are in Two DMA engines on the RTL below.
 
 Step time on the large build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
