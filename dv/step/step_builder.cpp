@@ -519,8 +519,7 @@ bool is_engine(unsigned unit) { return unit == UNIT_LOAD || unit == UNIT_STORE; 
 // pays its check and resolution, then the read latency (load) or the
 // scratchpad read (store) before its first beat, and a store answers at the
 // B response of its last burst. Those fixed costs add up to 80 cycles for a
-// load and 120 for a store, as for the single DMA before, so a lone op costs
-// what it did. A GEMM streams ARRAY rows per K-step and output tile. The
+// load and 120 for a store. A GEMM streams ARRAY rows per K-step and output tile. The
 // vector unit makes one pass over a row per input read, VECTOR_LANES
 // elements a cycle. The optimizer takes a line group a cycle for each tensor
 // it reads.
@@ -603,8 +602,6 @@ struct Issue {
   std::array<size_t, kNumUnits> known{};
   std::array<uint64_t, kNumUnits> held_until{};  // end of the unit's busy time so far
   Estimate est;
-
-  uint64_t done_of(unsigned unit) const { return by_unit[unit].empty() ? 0 : dyn[by_unit[unit].back()].done; }
 
   // Op whose answer frees a place in the unit's slot.
   size_t slot_op(unsigned unit) const {
