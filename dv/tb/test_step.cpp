@@ -180,7 +180,7 @@ Program StepBench::infer_program(unsigned adapter) const {
   g.a = ref(a_line, 1, SNR_FMT_INT16);
   g.b = ref(b_line, 1, SNR_FMT_INT16);
   g.c = ref(c_line, c_pitch, SNR_FMT_INT16);
-  p.gemm(1u << SNR_UNIT_LOAD, g);
+  p.gemm(SNR_WAIT_LOAD, g);
   DmaArgs out;
   out.store = true;
   out.entry = kEntryInferOut;
