@@ -546,6 +546,39 @@ this table and in the two sections after it was measured with the single
 DMA, before the load and store engines were split. The figures for the two
 engines are in Two DMA engines on the RTL below.
 
+Two DMA engines on the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran ``step_mini`` on the small build with the load and store engines and
+the program above, seeds 1 to 4. Every run matched the model bit for bit,
+inference jobs included, and the model found no program hazard. The table
+compares seed 1 with the figures of the single DMA above.
+
+=====================================  ================  ==========================
+figure, ``step_mini``, small build     one DMA           two engines
+=====================================  ================  ==========================
+cycles, step and two inference jobs    452,000           383,006
+load busy                              DMA 44%           33.1%
+store busy                                               16.5%
+GEMM busy                              45%               53.0%
+vector busy                            22%               20.9%
+MAC active                             38%               44.5%
+bytes per busy cycle                   10.7              10.9 loaded, 9.5 stored
+first load of an inference job         81 to 412 cycles  98 to 183 cycles (seeds 1
+                                                         to 4)
+=====================================  ================  ==========================
+
+The step and its two jobs took 382,742 to 383,006 cycles over the four
+seeds. The cost model gives 376,858 cycles for the step, 1.6% below the
+block. The load engine's busy
+time overlaps another unit for 68-73% of it and the store engine's for
+69-79%.
+
+We have not run ``step_mini`` on the large build or ``make train20`` with
+the two engines. The large-build figures in the table above and in the two
+sections below are those of the single DMA, and for the large build with
+two engines we have only the cost-model estimate of 1.23 M cycles a step.
+
 Step time on the large build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
