@@ -165,6 +165,10 @@ program so the units overlap:
   enters the engine. An engine with a free place would otherwise pull every
   load forward, and each GEMM that waits on the load engine would then wait
   for all of them.
+* When the pick is a DMA op and another op in the window waits on that
+  engine, the two orders are compared. The DMA op first delays the other
+  op until the DMA op answers, and the other op first delays the DMA op
+  until after that op issues. The smaller delay wins.
 
 The cost model gives each engine its own channel of one 16-byte beat a
 cycle, so loads and stores run full duplex:
@@ -215,40 +219,39 @@ With the two engines the transfers of a step overlap as follows:
 * In the optimizer pass the new master, momentum and working copy of one
   chunk are stored while the master and momentum of the next chunk load.
 
-On the cost model of the large build, half of the store beats fall
-alongside load beats, and two thirds of the beats of either engine fall
-beside GEMM, vector or optimizer work.
+On the cost model of the large build, 56% of the store beats fall
+alongside load beats, and about three quarters of the beats of either
+engine fall beside GEMM, vector or optimizer work.
 
 ===================================  ===========  ===========  ===========
 cost model, large build              one DMA      two engines  two engines
                                                   same order   reordered
 ===================================  ===========  ===========  ===========
-cycles per step                      1,298,947    1,296,568    1,227,579
+cycles per step                      1,298,947    1,296,568    1,187,511
 DMA busy (one DMA)                   76.4%
-load engine busy                                  52.3%        55.5%
-store engine busy                                 22.7%        23.8%
-GEMM busy                            50.1%        50.2%        53.0%
-vector busy                          36.0%        36.0%        38.1%
-MAC active                           43.8%        43.9%        46.4%
+load engine busy                                  52.3%        57.6%
+store engine busy                                 22.7%        24.7%
+GEMM busy                            50.1%        50.2%        54.8%
+vector busy                          36.0%        36.0%        39.4%
+MAC active                           43.8%        43.9%        47.9%
 ===================================  ===========  ===========  ===========
 
 The first column is the previous model and program, the second the same
 op order on the two-engine model, and the third the program reordered on
-the two-engine model. The step moves 10.68 MB in 283 loads and 4.39 MB in
+the two-engine model by the rules above. The step moves 10.68 MB in 283 loads and 4.39 MB in
 226 stores. The mini case on the small build, which keeps its loops, goes
 from 431,814 to 376,858 cycles, with the load engine busy for 31.1% of
 the step, the store engine for 16.3% and the MAC active for 45.1%.
 
 These are estimates of the cost model. In it no engine sets the step any
-more: the load engine is busy for 0.68 M of the 1.23 M cycles and the store
-engine for 0.29 M. The critical path is 35% load, 37% GEMM, 21% vector, 6%
-store and 1% optimizer. The step is set by the chain of loads, GEMMs and
-vector ops within each row chunk. A GEMM that waits on the load engine
-waits for every load before it, so a load can be placed only a little
-ahead of the GEMM that needs it. A W1 or W2 chunk (4,096 beats) takes about
-as long as the GEMM it feeds (4,232 cycles), so the load engine and the
-array take turns on the critical path. The weight-gradient passes are bound
-by the load engine alone, which is busy for more than 90% of them.
+more: the load engine is busy for 0.68 M of the 1.19 M cycles and the store
+engine for 0.29 M. The critical path is 44% GEMM, 28% vector, 23% load, 5%
+store and 1% optimizer. It runs through the FFN GEMMs of each row chunk and
+the softmax, LayerNorm and GELU passes between them, which wait on one
+another through the GEMM and vector bits, and through the two
+weight-gradient passes. There the load engine reads the saved activations
+back and is busy for more than 90% of the time, and most of the load share
+of the critical path lies there.
 
 Memory and tensor table
 -----------------------
@@ -577,7 +580,7 @@ time overlaps another unit for 68-73% of it and the store engine's for
 We have not run ``step_mini`` on the large build or ``make train20`` with
 the two engines. The large-build figures in the table above and in the two
 sections below are those of the single DMA, and for the large build with
-two engines we have only the cost-model estimate of 1.23 M cycles a step.
+two engines we have only the cost-model estimate of 1.19 M cycles a step.
 
 Step time on the large build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -869,6 +869,35 @@ void Builder::reorder() {
         }
       }
       if (pick == n) throw std::logic_error("reorder found no op to place");
+
+      // A DMA op placed now holds back every later op that waits on its
+      // engine until its answer. Place first the earliest such op instead
+      // when that costs the DMA op less than it would cost the other.
+      const unsigned engine = feet[pick].unit;
+      if (is_engine(engine)) {
+        const uint64_t answer = model.first_beat_at(engine, model.issue_at(feet[pick], best_mask)) +
+                                costs[pick].beats + (engine == UNIT_STORE ? kStoreTail : 0);
+        size_t other = n;
+        uint64_t other_start = 0;
+        uint8_t other_mask = 0;
+        for (size_t i = oldest; i < n && i < oldest + kReorderWindow; i++) {
+          if (placed[i] || waiting[i] != 0 || feet[i].unit == engine) continue;
+          const uint8_t mask = model.mask_for(feet[i], 0);
+          if (!(mask & (1u << engine))) continue;
+          const uint64_t t = model.start_at(feet[i], mask);
+          if (other == n || t < other_start) {
+            other = i;
+            other_start = t;
+            other_mask = mask;
+          }
+        }
+        if (other != n && answer > other_start && answer - other_start > other_start + 1 - best) {
+          pick = other;
+          best = other_start;
+          best_mask = other_mask;
+        }
+      }
+
       placed[pick] = true;
       for (size_t f : followers[pick]) waiting[f]--;
       model.add(feet[pick], best_mask, costs[pick]);
