@@ -236,12 +236,13 @@ vector busy                          36.0%        36.0%        39.4%
 MAC active                           43.8%        43.9%        47.9%
 ===================================  ===========  ===========  ===========
 
-The first column is the previous model and program, the second the same
-op order on the two-engine model, and the third the program reordered on
-the two-engine model by the rules above. The step moves 10.68 MB in 283 loads and 4.39 MB in
-226 stores. The mini case on the small build, which keeps its loops, goes
-from 431,814 to 376,858 cycles, with the load engine busy for 31.1% of
-the step, the store engine for 16.3% and the MAC active for 45.1%.
+The first column is the previous model and program, the second the same op
+order on the two-engine model, and the third the program reordered on the
+two-engine model by the rules above. The step moves 10.68 MB in 283 loads
+and 4.39 MB in 226 stores. The mini case on the small build, which keeps
+its loops, goes from 431,814 to 376,858 cycles, with the load engine busy
+for 31.1% of the step, the store engine for 16.3% and the MAC active for
+45.1%.
 
 These are estimates of the cost model. In it no engine sets the step any
 more: the load engine is busy for 0.68 M of the 1.19 M cycles and the store
@@ -437,7 +438,7 @@ grad        best normalized error            2^-11.5 (LN2 gamma)
 grad        loss against NumPy               2.3e-4 relative
 run         interleaved runs, three steps    bit-identical, 2 seeds each
 run         program hazards                  none in the three steps, 821 to
-                                             831 with bit 0 or bit 4 cleared
+                                             9,328 with bit 0 or bit 4 cleared
 train20     loss, steps 0-1 to 18-19         58,493 to 34,186 (-41.6%)
 train20     steps committed                  20 of 20
 ==========  ===============================  =================================
@@ -573,9 +574,8 @@ first load of an inference job         81 to 412 cycles  98 to 183 cycles (seeds
 
 The step and its two jobs took 382,742 to 383,006 cycles over the four
 seeds. The cost model gives 376,858 cycles for the step, 1.6% below the
-block. The load engine's busy
-time overlaps another unit for 68-73% of it and the store engine's for
-69-79%.
+block. The load engine's busy time overlaps another unit for 68-73% of it
+and the store engine's for 69-79%.
 
 We have not run ``step_mini`` on the large build or ``make train20`` with
 the two engines. The large-build figures in the table above and in the two
