@@ -10,6 +10,7 @@
 SHELL := bash
 
 BUILD_DIR ?= build
+BUILD_ABS := $(abspath $(BUILD_DIR))
 BUILDS    := small large
 TEST_JOBS ?= 2
 
@@ -112,7 +113,7 @@ test: | $(BUILD_DIR)
 # NOT BUILT YET
 model:
 	@if [ -f dv/murphi/Makefile ]; then \
-	  $(MAKE) -C dv/murphi run BUILD_DIR=$(ROOT)/$(BUILD_DIR)/murphi; \
+	  $(MAKE) -C dv/murphi run BUILD_DIR=$(BUILD_ABS)/murphi; \
 	else \
 	  echo "make model: dv/murphi does not exist yet" >&2; exit 1; \
 	fi
@@ -122,7 +123,7 @@ model:
 # command processor at small sizes. FORMAL_JOBS proofs run at once.
 FORMAL_JOBS ?= 4
 formal:
-	$(MAKE) -C dv/formal run BUILD_DIR=$(ROOT)/$(BUILD_DIR)/formal JOBS=$(FORMAL_JOBS)
+	$(MAKE) -C dv/formal run BUILD_DIR=$(BUILD_ABS)/formal JOBS=$(FORMAL_JOBS)
 
 # MUTANTS
 # A unit's rows run once its own tests pass, so the command processor is
@@ -132,7 +133,7 @@ MUTANT_JOBS  ?= 6
 MUTANT_IDS   ?=
 
 mutants: | $(BUILD_DIR)
-	python3 scripts/mutants.py run --build $(ROOT)/$(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) \
+	python3 scripts/mutants.py run --build $(BUILD_ABS)/mutants --jobs $(MUTANT_JOBS) \
 	  --units $(MUTANT_UNITS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # TWENTY TRAINING STEPS
@@ -144,8 +145,8 @@ TRAIN_STEPS ?= 20
 TRAIN_DIR   := $(BUILD_DIR)/train20
 
 train20: | $(BUILD_DIR)
-	$(MAKE) -C dv/tb build BUILD=large BUILD_DIR=$(ROOT)/$(BUILD_DIR)/tb
-	$(MAKE) -C dv/step train20 BUILD_DIR=$(ROOT)/$(BUILD_DIR)/step
+	$(MAKE) -C dv/tb build BUILD=large BUILD_DIR=$(BUILD_ABS)/tb
+	$(MAKE) -C dv/step train20 BUILD_DIR=$(BUILD_ABS)/step
 	@mkdir -p $(TRAIN_DIR)
 	set -o pipefail; SNR_TRAIN_STEPS=$(TRAIN_STEPS) $(BUILD_DIR)/tb/large/obj/snr_tb --test step_train20 --seed 1 \
 	  +verilator+rand+reset+2 +verilator+seed+1 | tee $(TRAIN_DIR)/run.log
@@ -171,7 +172,7 @@ SOAK_BIN    := $(BUILD_DIR)/tb/$(BUILD)/obj/snr_tb
 SOAK_TIMEOUT ?= 900
 
 soak: | $(BUILD_DIR)
-	$(MAKE) -C dv/tb build BUILD=$(BUILD) BUILD_DIR=$(ROOT)/$(BUILD_DIR)/tb
+	$(MAKE) -C dv/tb build BUILD=$(BUILD) BUILD_DIR=$(BUILD_ABS)/tb
 	@rm -rf $(SOAK_DIR) && mkdir -p $(SOAK_DIR)
 	@{ for t in $(SOAK_TESTS); do for s in $$(seq 1 $(SEEDS)); do echo "$$t $$s"; done; done; \
 	   for t in $$($(SOAK_BIN) --list known); do \
@@ -310,7 +311,7 @@ FLOW.small.snr_spad_fence := CORE_UTILIZATION=12
 
 run_build   = $(word 1,$(subst ., ,$(1)))
 run_top     = $(or $(word 2,$(subst ., ,$(1))),$(TOP))
-run_dir     = $(ROOT)/$(SYN_DIR)/$(2)-$(1)
+run_dir     = $(abspath $(SYN_DIR))/$(2)-$(1)
 run_out     = $(call run_dir,$(1),$(2))/$(3)/asap7/snr_$(call run_build,$(1))_$(call run_top,$(1))/base
 block_out   = $(call run_dir,$(1),pnr)/$(3)/asap7/snr_$(call run_build,$(1))_$(call run_top,$(1))_$(2)/base
 
@@ -511,10 +512,10 @@ gate-test: gate-netlist $(GATE_CELL_MODELS)
 # PERFORMANCE AND GRADIENT TARGETS
 # Both run outside CI: the large build takes minutes to compile.
 perf:
-	$(MAKE) -C dv/tb perf BUILD_DIR=$(ROOT)/$(BUILD_DIR)/perf
+	$(MAKE) -C dv/tb perf BUILD_DIR=$(BUILD_ABS)/perf
 
 grad:
-	$(MAKE) -C dv/step grad BUILD_DIR=$(ROOT)/$(BUILD_DIR)/grad
+	$(MAKE) -C dv/step grad BUILD_DIR=$(BUILD_ABS)/grad
 
 $(BUILD_DIR):
 	mkdir -p $@
