@@ -58,9 +58,9 @@ module snr_cover
     input logic                        tt_pin,
 
     // DMA
-    input logic dma_answer,
-    input rsp_status_e dma_answer_status,
-    input logic [ROW_BYTES_W-1:0] dma_stop_offset,
+    input logic [1:0] dma_stop,  // bit 0 load engine, bit 1 store engine
+    input logic [ROW_BYTES_W-1:0] load_stop_offset,
+    input logic [ROW_BYTES_W-1:0] store_stop_offset,
     input logic [1:0] dma_wr_err,
     input logic [1:0] engine_op_valid,  // bit 0 load engine, bit 1 store engine
     input logic [1:0] engine_op_ready,
@@ -328,10 +328,13 @@ module snr_cover
                   seq_parked[UNIT_ST]);
 
   // DMA
+  // Where the issuing op of an engine stops, as an offset into its row.
   c_dma_stop_in_row :
-  cover property (dma_answer && (dma_answer_status == RSP_STOPPED) && (dma_stop_offset != '0));
+  cover property ((dma_stop[ENGINE_LD] && (load_stop_offset != '0)) ||
+                  (dma_stop[ENGINE_ST] && (store_stop_offset != '0)));
   c_dma_stop_at_row_end :
-  cover property (dma_answer && (dma_answer_status == RSP_STOPPED) && (dma_stop_offset == '0));
+  cover property ((dma_stop[ENGINE_LD] && (load_stop_offset == '0)) ||
+                  (dma_stop[ENGINE_ST] && (store_stop_offset == '0)));
 
   // GEMM
   c_gemm_k_partial :
@@ -578,9 +581,9 @@ bind snr_npu_top snr_cover #(
     .tt_versioned     (u_tvt.versioned),
     .tt_error         (u_tvt.resolve_err),
     .tt_pin           (u_tvt.look_pin_q),
-    .dma_answer       (ld_cp_rsp_valid),
-    .dma_answer_status(ld_cp_rsp.status),
-    .dma_stop_offset  (ld_cp_rsp.next[15:0]),
+    .dma_stop         ({u_dma.u_store_op.agen_stopped, u_dma.u_load_op.agen_stopped}),
+    .load_stop_offset (u_dma.u_load_op.agen_pos_offset),
+    .store_stop_offset(u_dma.u_store_op.agen_pos_offset),
     .dma_wr_err       (dma_cp_wr_err),
     .engine_op_valid  ({cp_st_op_valid, cp_ld_op_valid}),
     .engine_op_ready  ({st_cp_op_ready, ld_cp_op_ready}),
