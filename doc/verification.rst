@@ -980,9 +980,10 @@ the model's check in place. Only ``step_mini`` drew a hazard (a store and a
 later load of the same memory bytes with no store engine bit, in the step
 program of ``dv/step``), and seeds 2 to 5 of the five random tests drew
 none. On the wired two-engine RTL at seed 1, ``make -C dv/tb run`` on the
-small build passed 59 of 60 tests and the self-check. ``step_mini`` failed
-on the same hazard, which is a fault of the step program and not of the
-block. Seeds 2 to 5 of ``rand_programs``, ``rand_aborts``, ``rand_faults``,
+small build first passed 59 of 60 tests and the self-check, with
+``step_mini`` failing on the same hazard, a fault of the step program and
+not of the block. With the step program's wait bits set, the run passed
+all 60 tests and the self-check. Seeds 2 to 5 of ``rand_programs``, ``rand_aborts``, ``rand_faults``,
 ``rand_scenario`` and ``rand_commit`` passed 20 of 20, run one at a time
 with the testbench binary. ``make coverage`` was not run, and the large
 build's testbench was not built.
