@@ -7,6 +7,7 @@ namespace tb {
 
 namespace {
 
+constexpr uint8_t kWaitLoad = 1u << SNR_UNIT_LOAD;
 constexpr unsigned kEntrySource = 6;  // scratch, 8 MiB
 constexpr unsigned kEntrySink = 7;  // scratch, 8 MiB
 constexpr uint64_t kSource = 0x0100'0000, kSink = 0x0200'0000;
@@ -80,25 +81,39 @@ Setup setup(Harness& h) {
 
 enum class Mix { kLoad, kStore, kBoth };
 
-// One job of one load, one store, or a load and an independent store with
-// no wait between them. The figure is the payload over the DMA busy cycles.
-double run(Harness& h, const Setup& s, const Shape& shape, unsigned latency, Mix mix) {
+// Bytes a cycle of each engine, its payload over its own busy cycles.
+struct Rates {
+  double load = 0.0, store = 0.0;
+};
+
+Rates engine_rates(Harness& h, uint64_t load_bytes, uint64_t store_bytes) {
+  const uint64_t load_busy = h.unit_busy(SNR_UNIT_LOAD), store_busy = h.unit_busy(SNR_UNIT_STORE);
+  Rates r;
+  r.load = load_busy ? double(load_bytes) / double(load_busy) : 0.0;
+  r.store = store_busy ? double(store_bytes) / double(store_busy) : 0.0;
+  return r;
+}
+
+// One job of the shape's loads, its stores, or both with no wait between
+// them, so that the two engines run at once.
+Rates run(Harness& h, const Setup& s, const Shape& shape, unsigned latency, Mix mix) {
   fixed_latency(h, latency);
   const uint16_t pitch = spad_pitch(shape);
   const uint32_t op_lines = shape.rows * pitch;
   const uint64_t op_span = uint64_t{shape.mem_pitch} * shape.rows;
+  const uint64_t op_bytes = uint64_t{shape.row_bytes} * shape.rows;
   Program p;
-  uint64_t bytes = 0;
+  uint64_t load_bytes = 0, store_bytes = 0;
   for (unsigned op = 0; op < shape.ops; ++op) {
     if (mix != Mix::kStore) {
       p.load(0, kEntrySource, op * op_span, shape.mem_pitch, shape.row_bytes, shape.rows, s.load_line + op * op_lines,
              pitch);
-      bytes += uint64_t{shape.row_bytes} * shape.rows;
+      load_bytes += op_bytes;
     }
     if (mix != Mix::kLoad) {
       p.store(0, kEntrySink, op * op_span, shape.mem_pitch, shape.row_bytes, shape.rows, s.store_line + op * op_lines,
               pitch);
-      bytes += uint64_t{shape.row_bytes} * shape.rows;
+      store_bytes += op_bytes;
     }
   }
   p.end();
@@ -106,12 +121,15 @@ double run(Harness& h, const Setup& s, const Shape& shape, unsigned latency, Mix
   h.reg_write(SNR_REG_STATS_CLEAR, 1);
   const uint64_t slot = run_program(h, SNR_CLASS_TRAIN, p, s.layout.train_prog, kTrainImage, 4000000);
   h.expect_status(slot, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, std::string(shape.name) + " job");
-  const uint64_t busy = h.dma_busy();
-  return busy ? double(bytes) / double(busy) : 0.0;
+  return engine_rates(h, load_bytes, store_bytes);
+}
+
+void check_rate(Harness& h, const std::string& name, double rate, double want) {
+  h.note(name + ": " + std::to_string(rate) + " bytes/cycle");
+  h.expect(rate >= want, name + ": " + std::to_string(rate) + " bytes/cycle, below " + std::to_string(want));
 }
 
 void report(Harness& h, Mix mix) {
-  const char* mix_name = mix == Mix::kLoad ? "load" : mix == Mix::kStore ? "store" : "load and store";
   const Setup s = setup(h);
   if (mix != Mix::kLoad) {
     // Fill the store source from memory first, outside the measurement.
@@ -124,15 +142,19 @@ void report(Harness& h, Mix mix) {
   }
   for (const unsigned latency : {50u, 200u}) {
     for (const Shape& shape : shapes(s.total)) {
-      const double rate = run(h, s, shape, latency, mix);
+      const Rates rate = run(h, s, shape, latency, mix);
       const double bound = burst_bound(shape, latency);
-      const double want = (mix == Mix::kBoth ? 2.0 : 1.0) * kMargin * bound;
-      std::printf("  %s, %s, latency %u: %.2f bytes/cycle (16-burst bound %.2f per direction)\n", mix_name, shape.name,
-                  latency, rate, bound);
-      h.note(std::string(mix_name) + ", " + shape.name + ", latency " + std::to_string(latency) + ": " +
-             std::to_string(rate) + " bytes/cycle");
-      h.expect(rate >= want, std::string(mix_name) + ", " + shape.name + ", latency " + std::to_string(latency) +
-                                 ": " + std::to_string(rate) + " bytes/cycle, below " + std::to_string(want));
+      const std::string name = std::string(shape.name) + ", latency " + std::to_string(latency);
+      if (mix != Mix::kStore) {
+        std::printf("  load%s, %s: %.2f bytes/cycle (16-burst bound %.2f)\n", mix == Mix::kBoth ? " beside a store" : "",
+                    name.c_str(), rate.load, bound);
+        check_rate(h, "load, " + name, rate.load, kMargin * bound);
+      }
+      if (mix != Mix::kLoad) {
+        std::printf("  store%s, %s: %.2f bytes/cycle (16-burst bound %.2f)\n", mix == Mix::kBoth ? " beside a load" : "",
+                    name.c_str(), rate.store, bound);
+        check_rate(h, "store, " + name, rate.store, kMargin * bound);
+      }
     }
   }
   h.finish();
@@ -182,14 +204,13 @@ void beside_gemm(Harness& h) {
     h.reg_write(SNR_REG_STATS_CLEAR, 1);
     const uint64_t slot = run_program(h, SNR_CLASS_TRAIN, p, s.layout.train_prog, kTrainImage, 4000000);
     h.expect_status(slot, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "DMA beside a GEMM");
-    const uint64_t busy = h.dma_busy(), gemm = h.unit_busy(SNR_UNIT_GEMM);
-    const double rate = busy ? double(2 * s.total) / double(busy) : 0.0;
-    std::printf("  load and store beside a %u^3 GEMM, latency %u: %.2f bytes/cycle, DMA busy %llu, GEMM busy %llu cycles\n",
-                size, latency, rate, static_cast<unsigned long long>(busy), static_cast<unsigned long long>(gemm));
-    h.note("beside a GEMM, latency " + std::to_string(latency) + ": " + std::to_string(rate) + " bytes/cycle");
-    h.expect(rate >= kMargin * kPeakBytes, "beside a GEMM, latency " + std::to_string(latency) + ": " +
-                                               std::to_string(rate) + " bytes/cycle, below " +
-                                               std::to_string(kMargin * kPeakBytes));
+    const Rates rate = engine_rates(h, s.total, s.total);
+    const uint64_t gemm = h.unit_busy(SNR_UNIT_GEMM);
+    std::printf("  load and store beside a %u^3 GEMM, latency %u: load %.2f, store %.2f bytes/cycle, GEMM busy %llu cycles\n",
+                size, latency, rate.load, rate.store, static_cast<unsigned long long>(gemm));
+    const std::string name = "beside a GEMM, latency " + std::to_string(latency);
+    check_rate(h, "load " + name, rate.load, kMargin * kPeakBytes);
+    check_rate(h, "store " + name, rate.store, kMargin * kPeakBytes);
   }
   h.finish();
 }
@@ -212,11 +233,11 @@ SNR_TEST(preempt_streamed_store, kGroupSmall | kGroupLarge, 12000000) {
   Program p;
   p.load(0, kEntryIn, 0, spad_pitch * SNR_LINE_BYTES, spad_pitch * SNR_LINE_BYTES, rows, layout.train_data,
          spad_pitch);
-  p.store(SNR_WAIT_DMA, kEntryOut, dst, pitch, row_bytes, rows, layout.train_data, spad_pitch);
+  p.store(kWaitLoad, kEntryOut, dst, pitch, row_bytes, rows, layout.train_data, spad_pitch);
   p.end();
   Program small;
   small.load(0, kEntryIn, 0x40000, 64, 64, 2, layout.infer_data, 1);
-  small.store(SNR_WAIT_DMA, kEntryOut, 0x40000, 64, 64, 2, layout.infer_data, 1);
+  small.store(kWaitLoad, kEntryOut, 0x40000, 64, 64, 2, layout.infer_data, 1);
   small.end();
   h.mem_load(kScratch0 + 0x40000, random_bytes(h.rng, 128));
   h.mem_load(kInferImage, small.image());
