@@ -517,4 +517,146 @@ SNR_TEST(engines_order_wait, kGroupSmall, 4000000) {
   h.finish();
 }
 
+namespace {
+
+// A model of its own, set up like common_setup, for programs that are only
+// checked and never run on the block.
+struct ModelOnly {
+  explicit ModelOnly(const BuildParams& build) : model(snr::Build{build.array, build.spad_bytes, build.vec_lanes}) {
+    const uint32_t lines = build.lines();
+    write(SNR_REG_RING_BASE_LO(SNR_CLASS_TRAIN), static_cast<uint32_t>(kTrainRing));
+    write(SNR_REG_RING_SIZE(SNR_CLASS_TRAIN), kRingLog2);
+    write(SNR_REG_RING_BASE_LO(SNR_CLASS_INFER), static_cast<uint32_t>(kInferRing));
+    write(SNR_REG_RING_SIZE(SNR_CLASS_INFER), kRingLog2);
+    write(SNR_REG_CFG_TWIN_BASE, 0);
+    write(SNR_REG_CFG_TWIN_LIMIT, lines / 4 * 3);
+    write(SNR_REG_INF_WIN_BASE, lines / 4 * 3);
+    write(SNR_REG_INF_WIN_LIMIT, lines);
+    model.tt_program(kEntryIn, SNR_TT_KIND_SCRATCH, kScratch0, 0, kScratchSize);
+    model.tt_program(kEntryOut, SNR_TT_KIND_SCRATCH, kScratch1, 0, kScratchSize);
+    model.hazard_log = &hazards;
+  }
+  void write(uint32_t offset, uint32_t value) { model.reg_write(offset, value); }
+
+  // Runs one training job of the program and returns its hazards.
+  std::vector<snr::Hazard> check(const Program& program) {
+    hazards.clear();
+    const auto image = program.image();
+    std::copy(image.begin(), image.end(), model.spad.begin());
+    const snr::Ring& ring = model.ring[snr::CLS_TRAIN];
+    const snr_desc_t desc = descriptor(0, 0, 0, false);
+    model.mem.write(ring.slot_addr(ring.tail), &desc, sizeof desc);
+    write(SNR_REG_RING_TAIL(SNR_CLASS_TRAIN), (ring.tail + 1) & ring.ptr_mask());
+    model.run_all();
+    return hazards;
+  }
+
+  snr::Model model;
+  std::vector<snr::Hazard> hazards;
+};
+
+}  // namespace
+
+// Each pair of the ordering program without its wait bit is a hazard that
+// the model reports, on the line or byte they share, and the same pair
+// with the bit, or ordered through an op between them, is not.
+SNR_TEST(engines_order_hazard, kGroupSmall, 100000) {
+  ModelOnly m(h.build);
+  const uint32_t a = 128, b = 136, c = 144, g = 160;
+  const uint64_t in = 0x58000, out = 0x50000;
+  struct Pair {
+    const char* name;
+    bool memory;
+    uint64_t where;
+    std::function<void(Program&, uint8_t)> ops;  // the wait bit of the later op
+  };
+  const Pair pairs[] = {
+      {"store reads the line a load wrote", false, a,
+       [&](Program& p, uint8_t bit) {
+         p.load(0, kEntryIn, in, 64, 64, 8, a, 1);
+         p.store(bit ? kWaitLoad : 0, kEntryOut, out, 64, 64, 8, a, 1);
+       }},
+      {"load reads the bytes a store wrote", true, kScratch1 + out,
+       [&](Program& p, uint8_t bit) {
+         p.store(0, kEntryOut, out, 64, 64, 8, a, 1);
+         p.load(bit ? kWaitStore : 0, kEntryOut, out, 64, 64, 8, b, 1);
+       }},
+      {"store overwrites the bytes a load read", true, kScratch1 + out + 0x400,
+       [&](Program& p, uint8_t bit) {
+         p.load(0, kEntryOut, out + 0x400, 64, 64, 8, c, 1);
+         p.store(bit ? kWaitLoad : 0, kEntryOut, out + 0x400, 64, 64, 8, b, 1);
+       }},
+      {"load overwrites the line a store read", false, c,
+       [&](Program& p, uint8_t bit) {
+         p.store(0, kEntryOut, out + 0x800, 64, 64, 8, c, 1);
+         p.load(bit ? kWaitStore : 0, kEntryIn, in + 0x400, 64, 64, 8, c, 1);
+       }},
+  };
+  for (const Pair& pair : pairs) {
+    for (const bool bit : {false, true}) {
+      Program p;
+      pair.ops(p, bit);
+      p.end();
+      const auto found = m.check(p);
+      const std::string name = std::string(pair.name) + (bit ? ", with the wait bit" : ", without the wait bit");
+      if (bit) {
+        h.expect(found.empty(), name + ": " + (found.empty() ? "" : found.front().message()));
+        continue;
+      }
+      h.expect(found.size() == 1, name + ": " + std::to_string(found.size()) + " hazards reported, expected 1");
+      if (found.empty()) continue;
+      const snr::Hazard& hazard = found.front();
+      h.expect(hazard.memory == pair.memory, name + ": reported on the wrong side: " + hazard.message());
+      h.expect_eq(hazard.where, pair.where, name + ": line or byte of the hazard");
+      h.expect(hazard.op[0] == 0 && hazard.op[1] == 1, name + ": ops of the hazard: " + hazard.message());
+      std::printf("  %s: %s\n", name.c_str(), hazard.message().c_str());
+    }
+  }
+
+  // The whole ordering program, with and without its bits.
+  const auto ordered = m.check(order_program(a, in, out, true));
+  h.expect(ordered.empty(), "ordering program with its wait bits: " + (ordered.empty() ? "" : ordered.front().message()));
+  const auto unordered = m.check(order_program(a, in, out, false));
+  h.expect(unordered.size() >= 4, "ordering program without its wait bits: " + std::to_string(unordered.size()) +
+                                      " hazards, expected at least 4");
+
+  // Ordered through an op between them, or by their own engine.
+  GemmArgs gemm;
+  gemm.m = gemm.n = gemm.k = 8;
+  gemm.m0 = 1;
+  gemm.out_fmt = SNR_FMT_INT16;
+  gemm.a = ref(g, 1, SNR_FMT_INT16);
+  gemm.b = ref(g + 8, 1, SNR_FMT_INT16);
+  gemm.c = ref(g + 16, 1, SNR_FMT_INT16);
+  Program through;
+  through.store(0, kEntryOut, out, 64, 64, 8, a, 1);
+  through.gemm(kWaitStore, gemm);
+  through.load(SNR_WAIT_GEMM, kEntryOut, out, 64, 64, 8, b, 1);
+  through.end();
+  const auto via_gemm = m.check(through);
+  h.expect(via_gemm.empty(), "store, GEMM waiting on the store engine, load waiting on the GEMM: " +
+                                 (via_gemm.empty() ? "" : via_gemm.front().message()));
+  Program same;
+  same.load(0, kEntryIn, in, 64, 64, 8, a, 1);
+  same.load(0, kEntryIn, in + 0x400, 64, 64, 8, a, 1);
+  same.store(0, kEntryOut, out, 64, 64, 8, b, 1);
+  same.store(0, kEntryOut, out, 64, 64, 8, c, 1);
+  same.end();
+  const auto same_engine = m.check(same);
+  h.expect(same_engine.empty(), "two loads into one line, two stores to one range: " +
+                                    (same_engine.empty() ? "" : same_engine.front().message()));
+  // Without the log the model stops the job at the hazard, which fails a test.
+  m.model.hazard_log = nullptr;
+  bool thrown = false;
+  try {
+    Program p;
+    pairs[1].ops(p, 0);
+    p.end();
+    m.check(p);
+  } catch (const snr::ProgramHazard&) {
+    thrown = true;
+  }
+  h.expect(thrown, "a hazard without the log throws ProgramHazard");
+}
+
 }  // namespace tb
