@@ -6,7 +6,8 @@ no part in it and who read only the requirements and the plan. A second
 review of the plan followed later, and a third review took the
 architecture changes of the throughput and timing work (scratchpad request
 slices and the response fence, vector row groups, the GEMM output skid and
-the DMA store queue) from their specification, without the RTL. Each row is a failing case that was
+the DMA store queue) from their specification, without the RTL. The split
+of the DMA into a load engine and a store engine was reviewed the same way. Each row is a failing case that was
 shown on the plan, with its severity, the fix that went into the plan or
 the specification, and the test or run that covers it. A cover column that
 says "not yet covered" means that the case is in the test plan but no test
@@ -244,3 +245,57 @@ The third review found no high-severity fault. Its findings are below.
        below 16 bytes a cycle under heavy conflicts.
      - Not changed. The DMA note states the bound, and the README lists it.
      - not yet covered
+
+Review of the two-engine DMA
+----------------------------
+
+The DMA became two execution units, a load engine and a store engine, each
+holding up to two ops of either class. One reviewer read the requirements,
+the plan and the interface and unit notes and worked cases through them.
+Both findings changed the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 8 30 30 28
+
+   * - #
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - 13
+     - high
+     - A training store that has sent its last burst waits 2,500 cycles for
+       its write responses, so its engine still holds it and the training
+       stop stays up. The inference job's output store is taken behind it,
+       is the op issuing bursts, and was stopped at index 0. Nothing resumes
+       inference ops, so the job ended done without its output or waited at
+       ``END``. The load engine, the teardown of an aborted or failed
+       training job during inference, and a resumed training op taken
+       behind a held one meet the same race.
+     - Stop carries a class. The training stop is raised only while
+       training is held or torn down and drops when the hold ends, and an
+       engine applies it only to the op of that class that is issuing
+       bursts. An op that has sent every burst finishes.
+     - Top-level tests ``engines_held_store``, ``engines_held_load``,
+       ``engines_held_abort`` and ``engines_held_resume``: write responses
+       or read data of the held op 2,500 cycles late, the doorbell after
+       its last burst, and every result compared with the model. Reads
+       return in order, so in ``engines_held_load`` the inference load
+       follows the held load's data on the bus and meets only its last
+       lines on their way to the scratchpad.
+   * - 14
+     - medium
+     - A training load stopped at burst 24 is sent again from 24, and a new
+       doorbell stops it again during its resolution, before its first
+       burst. Answering stopped at index 0 made the next resume move bursts
+       0 to 23 again, so a finished work unit was redone and
+       ``BYTES_LOADED`` no longer matched the model.
+     - An op stopped before its first burst answers stopped at its own
+       start index, so it keeps its place however often it is stopped.
+     - Top-level tests ``engines_restop_sweep`` (the second doorbell in each
+       of 32 cycles up to the resent load's first burst, one run each) and
+       ``engines_two_stopped_sweep`` (33 cycles around the end of the resent
+       load's bursts, where the engine takes the next load). Each run checks
+       that no read burst is sent twice and compares memory, status words
+       and ``BYTES_LOADED`` with the model.

@@ -8,8 +8,8 @@ namespace tb {
 
 namespace {
 
-constexpr uint8_t kWaitLoad = 1u << SNR_UNIT_LOAD;
-constexpr uint8_t kWaitStore = 1u << SNR_UNIT_STORE;
+constexpr uint8_t kWaitOnLoad = 1u << SNR_UNIT_LOAD;
+constexpr uint8_t kWaitOnStore = 1u << SNR_UNIT_STORE;
 constexpr unsigned kSlowResponse = 2500;
 
 // Bus hooks set by a test are put back when it returns, so no callback
@@ -139,12 +139,12 @@ void held_op(Harness& h, Held variant) {
   t.load(0, kEntryIn, 0x60000, 256, 256, 8, la, 4);
   if (load_held) {
     t.load(0, kEntryIn, 0x67000, 256, 256, 2, lc, 4);
-    t.store(kWaitLoad, kEntryWork, 0, 256, 256, 2, lc, 4);
+    t.store(kWaitOnLoad, kEntryWork, 0, 256, 256, 2, lc, 4);
   } else {
-    t.store(kWaitLoad, kEntryWork, 0, 256, 256, 2, la, 4);
+    t.store(kWaitOnLoad, kEntryWork, 0, 256, 256, 2, la, 4);
   }
   t.load(0, kEntryIn, 0x62000, 256, 256, 32, lb, 4);
-  t.store(kWaitLoad, kEntryOut, out, 256, 256, 32, lb, 4);
+  t.store(kWaitOnLoad, kEntryOut, out, 256, 256, 32, lb, 4);
   t.store(0, kEntryOut, out + 0x2000, 256, 256, 8, la, 4);
   t.commit();
   if (load_held) {
@@ -158,7 +158,7 @@ void held_op(Harness& h, Held variant) {
   const uint32_t li = layout.infer_data;
   Program inf;
   inf.load(0, kEntryIn, 0x70000, 256, 256, 4, li, 4);
-  if (variant != Held::kResume) inf.store(kWaitLoad, kEntryOut, 0x70000, 256, 256, 4, li, 4);
+  if (variant != Held::kResume) inf.store(kWaitOnLoad, kEntryOut, 0x70000, 256, 256, 4, li, 4);
   inf.end();
   Program inf2;
   inf2.load(0, kEntryIn, 0x71000, 256, 256, 4, li + 16, 4);
@@ -321,12 +321,12 @@ SweepRun sweep_run(Harness& h, Sweep& sweep, unsigned first_at, const MarkFinder
   Program t;
   t.load(0, kEntryIn, kL0, 256, 256, 64, l0, 4);
   t.load(0, kEntryIn, kL1, 256, 256, 8, l1, 4);
-  t.store(kWaitLoad, kEntryOut, kL0, 256, 256, 64, l0, 4);
+  t.store(kWaitOnLoad, kEntryOut, kL0, 256, 256, 64, l0, 4);
   t.store(0, kEntryOut, kL1, 256, 256, 8, l1, 4);
   t.end();
   Program inf;
   inf.load(0, kEntryIn, kInf, 256, 256, 2, li, 4);
-  inf.store(kWaitLoad, kEntryOut, kInf, 256, 256, 2, li, 4);
+  inf.store(kWaitOnLoad, kEntryOut, kInf, 256, 256, 2, li, 4);
   inf.end();
   h.mem_load(kInferImage, inf.image());
   h.note_program("inference program", inf);
@@ -390,6 +390,7 @@ SweepRun sweep_run(Harness& h, Sweep& sweep, unsigned first_at, const MarkFinder
     }
     h.expect_eq(bytes, range.second - range.first, name + ": bytes read by the training load at " + hex32(range.first));
   }
+  h.expect_eq(h.stat(SNR_STAT_BYTES_LOADED), h.model.stats[snr::STAT_BYTES_LOADED], name + ": BYTES_LOADED");
   h.compare_memory(name);
   h.compare_registers(true);
   run.ok = h.failures() == failures;
@@ -478,7 +479,7 @@ namespace {
 // engine, or follows an op that does.
 Program order_program(uint32_t base, uint64_t in, uint64_t out, bool ordered) {
   const uint32_t a = base, b = base + 8, c = base + 16;
-  const uint8_t after_load = ordered ? kWaitLoad : 0, after_store = ordered ? kWaitStore : 0;
+  const uint8_t after_load = ordered ? kWaitOnLoad : 0, after_store = ordered ? kWaitOnStore : 0;
   Program p;
   p.load(0, kEntryIn, in, 64, 64, 8, a, 1);
   p.store(after_load, kEntryOut, out, 64, 64, 8, a, 1);
@@ -574,22 +575,22 @@ SNR_TEST(engines_order_hazard, kGroupSmall, 100000) {
       {"store reads the line a load wrote", false, a,
        [&](Program& p, uint8_t bit) {
          p.load(0, kEntryIn, in, 64, 64, 8, a, 1);
-         p.store(bit ? kWaitLoad : 0, kEntryOut, out, 64, 64, 8, a, 1);
+         p.store(bit ? kWaitOnLoad : 0, kEntryOut, out, 64, 64, 8, a, 1);
        }},
       {"load reads the bytes a store wrote", true, kScratch1 + out,
        [&](Program& p, uint8_t bit) {
          p.store(0, kEntryOut, out, 64, 64, 8, a, 1);
-         p.load(bit ? kWaitStore : 0, kEntryOut, out, 64, 64, 8, b, 1);
+         p.load(bit ? kWaitOnStore : 0, kEntryOut, out, 64, 64, 8, b, 1);
        }},
       {"store overwrites the bytes a load read", true, kScratch1 + out + 0x400,
        [&](Program& p, uint8_t bit) {
          p.load(0, kEntryOut, out + 0x400, 64, 64, 8, c, 1);
-         p.store(bit ? kWaitLoad : 0, kEntryOut, out + 0x400, 64, 64, 8, b, 1);
+         p.store(bit ? kWaitOnLoad : 0, kEntryOut, out + 0x400, 64, 64, 8, b, 1);
        }},
       {"load overwrites the line a store read", false, c,
        [&](Program& p, uint8_t bit) {
          p.store(0, kEntryOut, out + 0x800, 64, 64, 8, c, 1);
-         p.load(bit ? kWaitStore : 0, kEntryIn, in + 0x400, 64, 64, 8, c, 1);
+         p.load(bit ? kWaitOnStore : 0, kEntryIn, in + 0x400, 64, 64, 8, c, 1);
        }},
   };
   for (const Pair& pair : pairs) {
@@ -630,7 +631,7 @@ SNR_TEST(engines_order_hazard, kGroupSmall, 100000) {
   gemm.c = ref(g + 16, 1, SNR_FMT_INT16);
   Program through;
   through.store(0, kEntryOut, out, 64, 64, 8, a, 1);
-  through.gemm(kWaitStore, gemm);
+  through.gemm(kWaitOnStore, gemm);
   through.load(SNR_WAIT_GEMM, kEntryOut, out, 64, 64, 8, b, 1);
   through.end();
   const auto via_gemm = m.check(through);
