@@ -115,12 +115,13 @@ void load_versioned(Harness& h) {
 }
 
 // HELD OP AHEAD OF AN INFERENCE OP
-enum class Held { kStore, kLoad, kAbort, kResume };
+enum class Held { kStore, kLoad, kAbort };
 
 void held_op(Harness& h, Held variant) {
   const Layout layout = common_setup(h);
   HookGuard guard(h.env);
   BurstEnds ends(h.env);
+  ends.clear();
   steady_bus(h, 30);
   load_versioned(h);
   h.mem_load(kScratch0 + 0x60000, random_bytes(h.rng, 0x8000));
@@ -153,16 +154,12 @@ void held_op(Harness& h, Held variant) {
     h.env.mem.add_delay(held_lo, held_hi, 0, kSlowResponse);
   }
 
-  // Inference program: a load and the store of its output, or for a
-  // resume two jobs of one load each, which never wait on the store engine.
+  // Inference program: a load and the store of its output.
   const uint32_t li = layout.infer_data;
   Program inf;
   inf.load(0, kEntryIn, 0x70000, 256, 256, 4, li, 4);
-  if (variant != Held::kResume) inf.store(kWaitOnLoad, kEntryOut, 0x70000, 256, 256, 4, li, 4);
+  inf.store(kWaitOnLoad, kEntryOut, 0x70000, 256, 256, 4, li, 4);
   inf.end();
-  Program inf2;
-  inf2.load(0, kEntryIn, 0x71000, 256, 256, 4, li + 16, 4);
-  inf2.end();
 
   const uint64_t step = submit_program(h, SNR_CLASS_TRAIN, t, layout.train_prog, kTrainImage);
   h.model.start_job(snr::CLS_TRAIN);
@@ -176,18 +173,7 @@ void held_op(Harness& h, Held variant) {
   h.env.wait_until(held_sent, 200000, "the held op's last burst");
   const uint64_t sent_cycle = h.env.cycle();
   h.env.axil.set_max_delay(0);
-  uint64_t job = 0, job2 = 0;
-  if (variant == Held::kResume) {
-    h.mem_load(kInferImage, inf.image());
-    h.mem_load(kInferImage + 0x1000, inf2.image());
-    h.note_program("inference program", inf);
-    job = h.post(SNR_CLASS_INFER, descriptor(layout.infer_prog, static_cast<uint16_t>(inf.size()), kInferImage, true));
-    job2 = h.post(SNR_CLASS_INFER,
-                  descriptor(layout.infer_prog + 8, static_cast<uint16_t>(inf2.size()), kInferImage + 0x1000, true));
-    h.doorbell(SNR_CLASS_INFER);
-  } else {
-    job = submit_program(h, SNR_CLASS_INFER, inf, layout.infer_prog, kInferImage);
-  }
+  const uint64_t job = submit_program(h, SNR_CLASS_INFER, inf, layout.infer_prog, kInferImage);
   const uint64_t doorbell = h.last_write_cycle();
   h.env.axil.set_max_delay(3);
 
@@ -202,27 +188,24 @@ void held_op(Harness& h, Held variant) {
 
   h.model.start_job(snr::CLS_INFER);
   h.model.run_job(snr::CLS_INFER);
-  if (variant == Held::kResume) {
-    h.model.start_job(snr::CLS_INFER);
-    h.model.run_job(snr::CLS_INFER);
-  }
   h.model.run_job(snr::CLS_TRAIN);
 
   // The case is reached only if the inference op was taken while the held
   // training op still waited for its responses.
-  const uint64_t held_done =
-      load_held ? (ends.r_last.empty() ? 0 : ends.r_last[bursts_in(h.env.mem.ar_log(), held_lo, held_hi).back()])
-                : last_response(h.env, held_lo, held_hi);
+  uint64_t held_done = last_response(h.env, held_lo, held_hi);
+  if (load_held) {
+    const auto found = bursts_in(h.env.mem.ar_log(), held_lo, held_hi);
+    held_done = !found.empty() && found.back() < ends.r_last.size() ? ends.r_last[found.back()] : 0;
+  }
   const uint64_t infer_store = first_address(h.env.mem.aw_log(), kScratch1 + 0x70000, kScratch1 + 0x71000);
   const uint64_t infer_load = first_address(h.env.mem.ar_log(), kScratch0 + 0x70000, kScratch0 + 0x72000);
-  const uint64_t resumed_store = first_address(h.env.mem.aw_log(), kScratch1 + out, kScratch1 + out + 0x2000);
   char text[240];
   std::snprintf(text, sizeof text,
                 "held op's last burst sent at %llu, doorbell at %llu, inference load at %llu, inference store at %llu, "
-                "held op's last response at %llu, resumed training store at %llu",
+                "held op's last response at %llu",
                 static_cast<unsigned long long>(sent_cycle), static_cast<unsigned long long>(doorbell),
                 static_cast<unsigned long long>(infer_load), static_cast<unsigned long long>(infer_store),
-                static_cast<unsigned long long>(held_done), static_cast<unsigned long long>(resumed_store));
+                static_cast<unsigned long long>(held_done));
   h.note(text);
   std::printf("  %s\n", text);
   h.expect(held_done > doorbell, "the held op's last response came after the doorbell");
@@ -237,14 +220,9 @@ void held_op(Harness& h, Held variant) {
       // scratchpad.
       h.expect(infer_load != 0, "the inference load was sent");
       break;
-    case Held::kResume:
-      h.expect(resumed_store != 0 && resumed_store < held_done,
-               "training resumed and its next store was sent while the held store waited for its responses");
-      break;
   }
 
   h.expect_status(job, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "inference job");
-  if (job2) h.expect_status(job2, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "second inference job");
   if (variant == Held::kAbort) {
     h.expect_status(step, SNR_OUTCOME_ABORTED, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "aborted training job");
     h.expect_eq(h.reg_read(SNR_REG_TT_COMMITTED_LO), 0, "committed bits after the abort");
@@ -414,7 +392,17 @@ void sweep(Harness& h, unsigned first_at, const MarkFinder& find_mark, int64_t f
   unsigned failed = 0;
   std::string cases;
   for (int64_t offset = from; offset <= to; ++offset) {
-    const SweepRun run = sweep_run(h, s, first_at, find_mark, true, offset);
+    SweepRun run;
+    const uint64_t start = h.env.cycle();
+    try {
+      run = sweep_run(h, s, first_at, find_mark, true, offset);
+    } catch (const TestFailure&) {
+      // An assertion ends the test, so the run that fired it is named here.
+      h.note("the run with job B taken at mark " + std::to_string(offset) + " (cycle " + std::to_string(s.mark + offset) +
+             " of the run, mark at " + std::to_string(s.mark) + ") stopped at absolute cycle " +
+             std::to_string(h.env.cycle()) + ", the run began at " + std::to_string(start));
+      throw;
+    }
     failed += !run.ok;
     const bool before_b = run.reissued != 0 && run.reissued < run.doorbell;
     char text[200];
@@ -434,7 +422,84 @@ void sweep(Harness& h, unsigned first_at, const MarkFinder& find_mark, int64_t f
 SNR_TEST(engines_held_store, kGroupSmall, 4000000) { held_op(h, Held::kStore); }
 SNR_TEST(engines_held_load, kGroupSmall, 4000000) { held_op(h, Held::kLoad); }
 SNR_TEST(engines_held_abort, kGroupSmall, 4000000) { held_op(h, Held::kAbort); }
-SNR_TEST(engines_held_resume, kGroupSmall, 4000000) { held_op(h, Held::kResume); }
+
+// Training resumes while one of its stores still waits for write responses.
+// Write responses return in order, so an inference job, whose status write
+// follows the held store's bursts, cannot end while they are out. The held
+// store is therefore the resent one: job A stops S1 at its eighth burst,
+// and after the resume the last two bursts of S1 are answered 2,500 cycles
+// late. S2 is taken behind the held S1 and must send its bursts, and job B
+// then stops S2 while S1 is still held.
+SNR_TEST(engines_held_resume, kGroupSmall, 4000000) {
+  const Layout layout = common_setup(h);
+  HookGuard guard(h.env);
+  BurstEnds ends(h.env);
+  ends.clear();
+  steady_bus(h, 30);
+  load_versioned(h);
+  h.mem_load(kScratch0 + 0x60000, random_bytes(h.rng, 0x2000));
+  h.mem_load(kScratch0 + 0x70000, random_bytes(h.rng, 0x1000));
+
+  const uint32_t la = layout.train_data, li = layout.infer_data;
+  const uint64_t s1 = kScratch1 + 0x60000, s2 = kScratch1 + 0x64000;
+  Program t;
+  t.load(0, kEntryIn, 0x60000, 256, 256, 32, la, 4);
+  t.store(kWaitOnLoad, kEntryOut, 0x60000, 256, 256, 32, la, 4);
+  t.store(0, kEntryOut, 0x64000, 256, 256, 32, la, 4);
+  t.store(0, kEntryWork, 0, 256, 256, 2, la, 4);
+  t.commit();
+  Program inf;
+  inf.load(0, kEntryIn, 0x70000, 256, 256, 4, li, 4);
+  inf.store(kWaitOnLoad, kEntryOut, 0x70000, 256, 256, 4, li, 4);
+  inf.end();
+  h.mem_load(kInferImage, inf.image());
+  h.note_program("inference program", inf);
+  const snr_desc_t desc = descriptor(layout.infer_prog, static_cast<uint16_t>(inf.size()), kInferImage, true);
+  h.env.mem.add_delay(s1 + 0x1E00, s1 + 0x2000, 0, kSlowResponse);
+
+  const uint64_t step = submit_program(h, SNR_CLASS_TRAIN, t, layout.train_prog, kTrainImage);
+  h.model.start_job(snr::CLS_TRAIN);
+  h.env.wait_until([&] { return bursts_in(h.env.mem.aw_log(), s1, s1 + 0x2000).size() >= 8; }, 200000, "S1's eighth burst");
+  const uint64_t job_a = h.submit(SNR_CLASS_INFER, desc);
+  const uint64_t doorbell_a = h.last_write_cycle();
+  h.wait_head(SNR_CLASS_INFER, h.tail(SNR_CLASS_INFER), 200000);
+  h.model.start_job(snr::CLS_INFER);
+  h.model.run_job(snr::CLS_INFER);
+
+  // S2 has sent four bursts behind the held S1.
+  h.env.wait_until([&] { return bursts_in(h.env.mem.aw_log(), s2, s2 + 0x2000).size() >= 4; }, 200000, "S2's fourth burst");
+  const uint64_t job_b = h.submit(SNR_CLASS_INFER, desc);
+  const uint64_t doorbell_b = h.last_write_cycle();
+  h.wait_jobs(2000000);
+  h.model.start_job(snr::CLS_INFER);
+  h.model.run_job(snr::CLS_INFER);
+  h.model.run_job(snr::CLS_TRAIN);
+
+  const uint64_t s1_done = last_response(h.env, s1, s1 + 0x2000);
+  const uint64_t s1_last = h.env.mem.aw_log()[bursts_in(h.env.mem.aw_log(), s1, s1 + 0x2000).back()].cycle;
+  const uint64_t s2_first = first_address(h.env.mem.aw_log(), s2, s2 + 0x2000);
+  const uint64_t status_a = first_address(h.env.mem.aw_log(), kInferRing, kInferRing + 0x100);
+  char text[240];
+  std::snprintf(text, sizeof text,
+                "job A rang at %llu and wrote its status at %llu, S1's last burst at %llu, S2's first at %llu, "
+                "job B rang at %llu, S1's last response at %llu",
+                static_cast<unsigned long long>(doorbell_a), static_cast<unsigned long long>(status_a),
+                static_cast<unsigned long long>(s1_last), static_cast<unsigned long long>(s2_first),
+                static_cast<unsigned long long>(doorbell_b), static_cast<unsigned long long>(s1_done));
+  h.note(text);
+  std::printf("  %s\n", text);
+  h.expect(status_a != 0 && status_a < s1_last, "S1 was resent after job A ended");
+  h.expect(s2_first > s1_last && s2_first < s1_done, "S2 was sent while the resent S1 waited for its responses");
+  h.expect(doorbell_b < s1_done, "job B rang while S1 was held");
+
+  h.expect_status(job_a, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "inference job A");
+  h.expect_status(job_b, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "inference job B");
+  h.expect_status(step, SNR_OUTCOME_COMMITTED, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "training job");
+  h.expect_eq(h.reg_read(SNR_REG_TT_COMMITTED_LO), 1u << kEntryWork, "committed bits after the step");
+  dump_lines(h, layout, SNR_CLASS_TRAIN, la, 128, 0x40000);
+  dump_lines(h, layout, SNR_CLASS_INFER, li, 16, 0x48000);
+  h.finish();
+}
 
 // Row 14: L0 is stopped at burst 24 by job A and sent again when job A
 // ends. Job B rings in each cycle around the resend, so some runs stop L0
