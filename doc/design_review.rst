@@ -277,13 +277,17 @@ Both findings changed the plan.
        training is held or torn down and drops when the hold ends, and an
        engine applies it only to the op of that class that is issuing
        bursts. An op that has sent every burst finishes.
-     - Top-level tests ``engines_held_store``, ``engines_held_load``,
-       ``engines_held_abort`` and ``engines_held_resume``: write responses
-       or read data of the held op 2,500 cycles late, the doorbell after
-       its last burst, and every result compared with the model. Reads
-       return in order, so in ``engines_held_load`` the inference load
-       follows the held load's data on the bus and meets only its last
-       lines on their way to the scratchpad.
+     - Top-level tests ``engines_held_store``, ``engines_held_load`` and
+       ``engines_held_abort``, with the write responses or read data of a
+       held training op 2,500 cycles late and the doorbell after its last
+       burst, and ``engines_held_resume``, in which training resumes while
+       its resent store waits 2,500 cycles for its last responses and the
+       next store is taken behind it. Each compares every result with the
+       model. Responses return in order in each direction, so no inference
+       job can end while a training store's responses are out, and the
+       inference load of ``engines_held_load`` follows the held load's data
+       on the bus and meets only its last lines on their way to the
+       scratchpad.
    * - 14
      - medium
      - A training load stopped at burst 24 is sent again from 24, and a new
