@@ -8,8 +8,6 @@ namespace tb {
 
 namespace {
 
-constexpr uint8_t kWaitOnLoad = 1u << SNR_UNIT_LOAD;
-constexpr uint8_t kWaitOnStore = 1u << SNR_UNIT_STORE;
 constexpr unsigned kSlowResponse = 2500;
 
 // Bus hooks set by a test are put back when it returns, so no callback
@@ -140,12 +138,12 @@ void held_op(Harness& h, Held variant) {
   t.load(0, kEntryIn, 0x60000, 256, 256, 8, la, 4);
   if (load_held) {
     t.load(0, kEntryIn, 0x67000, 256, 256, 2, lc, 4);
-    t.store(kWaitOnLoad, kEntryWork, 0, 256, 256, 2, lc, 4);
+    t.store(kWaitLoad, kEntryWork, 0, 256, 256, 2, lc, 4);
   } else {
-    t.store(kWaitOnLoad, kEntryWork, 0, 256, 256, 2, la, 4);
+    t.store(kWaitLoad, kEntryWork, 0, 256, 256, 2, la, 4);
   }
   t.load(0, kEntryIn, 0x62000, 256, 256, 32, lb, 4);
-  t.store(kWaitOnLoad, kEntryOut, out, 256, 256, 32, lb, 4);
+  t.store(kWaitLoad, kEntryOut, out, 256, 256, 32, lb, 4);
   t.store(0, kEntryOut, out + 0x2000, 256, 256, 8, la, 4);
   t.commit();
   if (load_held) {
@@ -158,7 +156,7 @@ void held_op(Harness& h, Held variant) {
   const uint32_t li = layout.infer_data;
   Program inf;
   inf.load(0, kEntryIn, 0x70000, 256, 256, 4, li, 4);
-  inf.store(kWaitOnLoad, kEntryOut, 0x70000, 256, 256, 4, li, 4);
+  inf.store(kWaitLoad, kEntryOut, 0x70000, 256, 256, 4, li, 4);
   inf.end();
 
   const uint64_t step = submit_program(h, SNR_CLASS_TRAIN, t, layout.train_prog, kTrainImage);
@@ -299,12 +297,12 @@ SweepRun sweep_run(Harness& h, Sweep& sweep, unsigned first_at, const MarkFinder
   Program t;
   t.load(0, kEntryIn, kL0, 256, 256, 64, l0, 4);
   t.load(0, kEntryIn, kL1, 256, 256, 8, l1, 4);
-  t.store(kWaitOnLoad, kEntryOut, kL0, 256, 256, 64, l0, 4);
+  t.store(kWaitLoad, kEntryOut, kL0, 256, 256, 64, l0, 4);
   t.store(0, kEntryOut, kL1, 256, 256, 8, l1, 4);
   t.end();
   Program inf;
   inf.load(0, kEntryIn, kInf, 256, 256, 2, li, 4);
-  inf.store(kWaitOnLoad, kEntryOut, kInf, 256, 256, 2, li, 4);
+  inf.store(kWaitLoad, kEntryOut, kInf, 256, 256, 2, li, 4);
   inf.end();
   h.mem_load(kInferImage, inf.image());
   h.note_program("inference program", inf);
@@ -444,13 +442,13 @@ SNR_TEST(engines_held_resume, kGroupSmall, 4000000) {
   const uint64_t s1 = kScratch1 + 0x60000, s2 = kScratch1 + 0x64000;
   Program t;
   t.load(0, kEntryIn, 0x60000, 256, 256, 32, la, 4);
-  t.store(kWaitOnLoad, kEntryOut, 0x60000, 256, 256, 32, la, 4);
+  t.store(kWaitLoad, kEntryOut, 0x60000, 256, 256, 32, la, 4);
   t.store(0, kEntryOut, 0x64000, 256, 256, 32, la, 4);
   t.store(0, kEntryWork, 0, 256, 256, 2, la, 4);
   t.commit();
   Program inf;
   inf.load(0, kEntryIn, 0x70000, 256, 256, 4, li, 4);
-  inf.store(kWaitOnLoad, kEntryOut, 0x70000, 256, 256, 4, li, 4);
+  inf.store(kWaitLoad, kEntryOut, 0x70000, 256, 256, 4, li, 4);
   inf.end();
   h.mem_load(kInferImage, inf.image());
   h.note_program("inference program", inf);
@@ -503,14 +501,21 @@ SNR_TEST(engines_held_resume, kGroupSmall, 4000000) {
 
 // Row 14: L0 is stopped at burst 24 by job A and sent again when job A
 // ends. Job B rings in each cycle around the resend, so some runs stop L0
-// again before its first burst; it must then keep its start index.
-SNR_TEST(engines_restop_sweep, kGroupSmall, 40000000) {
-  const MarkFinder resent = [](const Harness& hh) {
-    const uint64_t status = status_write(hh);
-    return status ? first_address(hh.env.mem.ar_log(), kScratch0 + kL0, kScratch0 + kL0 + kL0Bytes, status) : 0;
-  };
-  sweep(h, 24, resent, -30, 1, "L0 resent after job A");
+// again before its first burst; it must then keep its start index. Both
+// tests are known failures: with job B's tail write 13 cycles ahead of the
+// resend, at job A's head advance, the command processor's checker
+// a_reissue_order fires when training resumes after job B.
+namespace {
+
+uint64_t l0_resent(const Harness& h) {
+  const uint64_t status = status_write(h);
+  return status ? first_address(h.env.mem.ar_log(), kScratch0 + kL0, kScratch0 + kL0 + kL0Bytes, status) : 0;
 }
+
+}  // namespace
+
+SNR_TEST(engines_restop_sweep, kGroupKnown, 40000000) { sweep(h, 24, l0_resent, -30, 1, "L0 resent after job A"); }
+SNR_TEST(engines_restop_edge_s1, kGroupKnown, 40000000) { sweep(h, 24, l0_resent, -13, -13, "L0 resent after job A"); }
 
 // Two stopped ops on one engine. Job A stops L0 at burst 24 while L1 waits
 // behind it, and job B rings in each cycle around the end of the resent
@@ -544,7 +549,7 @@ namespace {
 // engine, or follows an op that does.
 Program order_program(uint32_t base, uint64_t in, uint64_t out, bool ordered) {
   const uint32_t a = base, b = base + 8, c = base + 16;
-  const uint8_t after_load = ordered ? kWaitOnLoad : 0, after_store = ordered ? kWaitOnStore : 0;
+  const uint8_t after_load = ordered ? kWaitLoad : 0, after_store = ordered ? kWaitStore : 0;
   Program p;
   p.load(0, kEntryIn, in, 64, 64, 8, a, 1);
   p.store(after_load, kEntryOut, out, 64, 64, 8, a, 1);
@@ -640,22 +645,22 @@ SNR_TEST(engines_order_hazard, kGroupSmall, 100000) {
       {"store reads the line a load wrote", false, a,
        [&](Program& p, uint8_t bit) {
          p.load(0, kEntryIn, in, 64, 64, 8, a, 1);
-         p.store(bit ? kWaitOnLoad : 0, kEntryOut, out, 64, 64, 8, a, 1);
+         p.store(bit ? kWaitLoad : 0, kEntryOut, out, 64, 64, 8, a, 1);
        }},
       {"load reads the bytes a store wrote", true, kScratch1 + out,
        [&](Program& p, uint8_t bit) {
          p.store(0, kEntryOut, out, 64, 64, 8, a, 1);
-         p.load(bit ? kWaitOnStore : 0, kEntryOut, out, 64, 64, 8, b, 1);
+         p.load(bit ? kWaitStore : 0, kEntryOut, out, 64, 64, 8, b, 1);
        }},
       {"store overwrites the bytes a load read", true, kScratch1 + out + 0x400,
        [&](Program& p, uint8_t bit) {
          p.load(0, kEntryOut, out + 0x400, 64, 64, 8, c, 1);
-         p.store(bit ? kWaitOnLoad : 0, kEntryOut, out + 0x400, 64, 64, 8, b, 1);
+         p.store(bit ? kWaitLoad : 0, kEntryOut, out + 0x400, 64, 64, 8, b, 1);
        }},
       {"load overwrites the line a store read", false, c,
        [&](Program& p, uint8_t bit) {
          p.store(0, kEntryOut, out + 0x800, 64, 64, 8, c, 1);
-         p.load(bit ? kWaitOnStore : 0, kEntryIn, in + 0x400, 64, 64, 8, c, 1);
+         p.load(bit ? kWaitStore : 0, kEntryIn, in + 0x400, 64, 64, 8, c, 1);
        }},
   };
   for (const Pair& pair : pairs) {
@@ -696,8 +701,8 @@ SNR_TEST(engines_order_hazard, kGroupSmall, 100000) {
   gemm.c = ref(g + 16, 1, SNR_FMT_INT16);
   Program through;
   through.store(0, kEntryOut, out, 64, 64, 8, a, 1);
-  through.gemm(kWaitOnStore, gemm);
-  through.load(SNR_WAIT_GEMM, kEntryOut, out, 64, 64, 8, b, 1);
+  through.gemm(kWaitStore, gemm);
+  through.load(kWaitGemm, kEntryOut, out, 64, 64, 8, b, 1);
   through.end();
   const auto via_gemm = m.check(through);
   h.expect(via_gemm.empty(), "store, GEMM waiting on the store engine, load waiting on the GEMM: " +

@@ -7,7 +7,6 @@ namespace tb {
 
 namespace {
 
-constexpr uint8_t kWaitOnLoad = 1u << SNR_UNIT_LOAD;
 constexpr unsigned kEntryBigIn = 6;  // scratch, 8 MiB
 constexpr unsigned kEntryBigOut = 7;  // scratch, 4 MiB
 constexpr unsigned kEntryBigVer = 8;  // versioned, 256 KiB regions
@@ -62,7 +61,7 @@ Program versioned_reader(const Layout& layout) {
   out.mem_pitch = 8192;
   out.row_bytes = 8192;
   out.spad_line = layout.infer_data;
-  p.dma(kWaitOnLoad, out);
+  p.dma(kWaitLoad, out);
   p.end();
   return p;
 }
@@ -71,7 +70,7 @@ Program versioned_reader(const Layout& layout) {
 Program writeback_step(const Layout& layout) {
   Program p;
   p.load(0, kEntryBigIn, 0, 0x8000, 0x8000, 8, layout.train_data, 512);
-  p.store(kWaitOnLoad, kEntryBigVer, 0, 0x8000, 0x8000, 8, layout.train_data, 512);
+  p.store(kWaitLoad, kEntryBigVer, 0, 0x8000, 0x8000, 8, layout.train_data, 512);
   p.commit();
   return p;
 }
@@ -105,8 +104,8 @@ SNR_TEST(latency_k4096, kGroupPerf, 20000000) {
   g.a = ref(la, a_lines, SNR_FMT_INT16);
   g.b = ref(lb, b_lines, SNR_FMT_INT8, 2);
   g.c = ref(lc, 2, SNR_FMT_INT16);
-  train.gemm(kWaitOnLoad, g);
-  train.store(SNR_WAIT_GEMM, kEntryBigOut, 0, 128, 128, m, lc, 2);
+  train.gemm(kWaitLoad, g);
+  train.store(kWaitGemm, kEntryBigOut, 0, 128, 128, m, lc, 2);
   train.end();
 
   const uint64_t step = submit_program(h, SNR_CLASS_TRAIN, train, layout.train_prog, kTrainImage);
@@ -276,8 +275,8 @@ void utilization(Harness& h, unsigned mode, uint16_t m, uint16_t n, uint16_t k) 
   g.a = ref(la, a_lines, SNR_FMT_INT16);
   g.b = ref(lb, b_lines, b_fmt, atb ? 0 : 1);
   g.c = ref(lc, c_lines, out_fmt);
-  p.gemm(kWaitOnLoad, g);
-  p.store(SNR_WAIT_GEMM, kEntryBigOut, 0, c_row, c_row, m, lc, c_lines);
+  p.gemm(kWaitLoad, g);
+  p.store(kWaitGemm, kEntryBigOut, 0, c_row, c_row, m, lc, c_lines);
   p.end();
 
   h.reg_write(SNR_REG_STATS_CLEAR, 1);

@@ -7,7 +7,6 @@ namespace tb {
 
 namespace {
 
-constexpr uint8_t kWaitOnLoad = 1u << SNR_UNIT_LOAD;
 constexpr unsigned kEntrySource = 6;  // scratch, 8 MiB
 constexpr unsigned kEntrySink = 7;  // scratch, 8 MiB
 constexpr uint64_t kSource = 0x0100'0000, kSink = 0x0200'0000;
@@ -233,11 +232,11 @@ SNR_TEST(preempt_streamed_store, kGroupSmall | kGroupLarge, 12000000) {
   Program p;
   p.load(0, kEntryIn, 0, spad_pitch * SNR_LINE_BYTES, spad_pitch * SNR_LINE_BYTES, rows, layout.train_data,
          spad_pitch);
-  p.store(kWaitOnLoad, kEntryOut, dst, pitch, row_bytes, rows, layout.train_data, spad_pitch);
+  p.store(kWaitLoad, kEntryOut, dst, pitch, row_bytes, rows, layout.train_data, spad_pitch);
   p.end();
   Program small;
   small.load(0, kEntryIn, 0x40000, 64, 64, 2, layout.infer_data, 1);
-  small.store(kWaitOnLoad, kEntryOut, 0x40000, 64, 64, 2, layout.infer_data, 1);
+  small.store(kWaitLoad, kEntryOut, 0x40000, 64, 64, 2, layout.infer_data, 1);
   small.end();
   h.mem_load(kScratch0 + 0x40000, random_bytes(h.rng, 128));
   h.mem_load(kInferImage, small.image());
