@@ -302,4 +302,8 @@ Both findings changed the plan.
        ``engines_two_stopped_sweep`` (33 cycles around the end of the resent
        load's bursts, where the engine takes the next load). Each run checks
        that no read burst is sent twice and compares memory, status words
-       and ``BYTES_LOADED`` with the model.
+       and ``BYTES_LOADED`` with the model. The restop sweep and its reduced
+       case ``engines_restop_edge_s1`` are known failures: with the second
+       tail write taken within about two cycles of the first job's head
+       advance, the command processor's assertion ``a_reissue_order`` fires
+       when training resumes, and the README lists it.
