@@ -304,6 +304,6 @@ Both findings changed the plan.
        that no read burst is sent twice and compares memory, status words
        and ``BYTES_LOADED`` with the model. The restop sweep and its reduced
        case ``engines_restop_edge_s1`` are known failures: with the second
-       tail write taken within about two cycles of the first job's head
-       advance, the command processor's assertion ``a_reissue_order`` fires
-       when training resumes, and the README lists it.
+       tail write taken in the cycle in which the first job's head advances,
+       the command processor's assertion ``a_reissue_order`` fires when
+       training resumes, and the README lists it.

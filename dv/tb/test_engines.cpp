@@ -264,6 +264,7 @@ struct Sweep {
   bool loaded = false;
   uint64_t write_delay = 0;  // tail write start to its address handshake
   uint64_t mark = 0;  // from the run's first cycle after reset
+  uint64_t status_answer = 0;  // B handshake of job A's status write, likewise
 };
 
 struct SweepRun {
@@ -340,6 +341,7 @@ SweepRun sweep_run(Harness& h, Sweep& sweep, unsigned first_at, const MarkFinder
   const uint64_t status_a = status_write(h);
   const uint64_t reissued = status_a ? first_address(h.env.mem.ar_log(), l0_lo, l0_hi, status_a) : 0;
   run.reissued = reissued ? reissued - origin : 0;
+  if (!second) sweep.status_answer = last_response(h.env, kInferRing, kInferRing + (SNR_DESC_BYTES << kRingLog2)) - origin;
 
   const std::string name = second ? "job B taken at mark " + std::to_string(offset) : "run without job B";
   const unsigned failures = h.failures();
@@ -385,8 +387,9 @@ void sweep(Harness& h, unsigned first_at, const MarkFinder& find_mark, int64_t f
   s.bus_seed = h.rng();
   const SweepRun base = sweep_run(h, s, first_at, find_mark, false, 0);
   h.expect(base.ok, "the run without job B matches the model");
-  std::printf("  %s: mark at cycle %llu, L0 sent again at %llu after job A\n", what,
-              static_cast<unsigned long long>(s.mark), static_cast<unsigned long long>(base.reissued));
+  std::printf("  %s: mark at cycle %llu, job A's status write answered at %llu, L0 sent again at %llu\n", what,
+              static_cast<unsigned long long>(s.mark), static_cast<unsigned long long>(s.status_answer),
+              static_cast<unsigned long long>(base.reissued));
   unsigned failed = 0;
   std::string cases;
   for (int64_t offset = from; offset <= to; ++offset) {
@@ -502,9 +505,9 @@ SNR_TEST(engines_held_resume, kGroupSmall, 4000000) {
 // Row 14: L0 is stopped at burst 24 by job A and sent again when job A
 // ends. Job B rings in each cycle around the resend, so some runs stop L0
 // again before its first burst; it must then keep its start index. Both
-// tests are known failures: with job B's tail write 13 cycles ahead of the
-// resend, at job A's head advance, the command processor's checker
-// a_reissue_order fires when training resumes after job B.
+// tests are known failures: with job B's tail write taken in the cycle of
+// job A's head advance, 13 cycles ahead of the resend, the command
+// processor's checker a_reissue_order fires when training resumes.
 namespace {
 
 uint64_t l0_resent(const Harness& h) {
