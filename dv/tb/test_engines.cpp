@@ -234,14 +234,17 @@ void held_op(Harness& h, Held variant) {
                  std::to_string(model_loaded + 32 * 256) + "]");
     h.expect_eq(h.stat(SNR_STAT_BYTES_STORED), h.model.stats[snr::STAT_BYTES_STORED], "BYTES_STORED");
     dump_lines(h, layout, SNR_CLASS_TRAIN, la, 32, 0x40000);
-    dump_lines(h, layout, SNR_CLASS_INFER, li, 32, 0x48000);
+    dump_lines(h, layout, SNR_CLASS_INFER, li, 16, 0x48000);
     h.finish(false);
     return;
   }
   h.expect_status(step, SNR_OUTCOME_COMMITTED, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "training job");
   h.expect_eq(h.reg_read(SNR_REG_TT_COMMITTED_LO), 1u << kEntryWork, "committed bits after the step");
-  dump_lines(h, layout, SNR_CLASS_TRAIN, la, 256, 0x40000);
-  dump_lines(h, layout, SNR_CLASS_INFER, li, 32, 0x48000);
+  // Only lines that the jobs wrote, because the scratchpad starts unknown.
+  dump_lines(h, layout, SNR_CLASS_TRAIN, la, 32, 0x40000);
+  dump_lines(h, layout, SNR_CLASS_TRAIN, lb, 128, 0x42000);
+  if (load_held) dump_lines(h, layout, SNR_CLASS_TRAIN, lc, 8, 0x44000);
+  dump_lines(h, layout, SNR_CLASS_INFER, li, 16, 0x48000);
   h.finish();
 }
 
