@@ -126,8 +126,8 @@ void held_op(Harness& h, Held variant) {
   h.mem_load(kScratch0 + 0x70000, random_bytes(h.rng, 0x2000));
 
   // Training program. The held op is the short store (two bursts into the
-  // working-copy shadow) or the short load (two bursts), and the long load
-  // behind it is issuing when the doorbell rings.
+  // working-copy shadow) or the short load (two bursts). Behind the held
+  // store, the long load is issuing when the doorbell rings.
   const bool load_held = variant == Held::kLoad;
   const uint32_t la = layout.train_data, lb = la + 64, lc = lb + 128;
   const uint64_t shadow = versioned_base(kEntryWork, 1);
@@ -214,7 +214,7 @@ void held_op(Harness& h, Held variant) {
       break;
     case Held::kLoad:
       // Reads return in order, so the inference load follows the held
-      // load's data; the race is then with the last lines reaching the
+      // load's data and can meet only its last lines on their way to the
       // scratchpad.
       h.expect(infer_load != 0, "the inference load was sent");
       break;
@@ -394,7 +394,6 @@ void sweep(Harness& h, unsigned first_at, const MarkFinder& find_mark, int64_t f
               static_cast<unsigned long long>(s.mark), static_cast<unsigned long long>(s.status_answer),
               static_cast<unsigned long long>(base.reissued));
   unsigned failed = 0;
-  std::string cases;
   for (int64_t offset = from; offset <= to; ++offset) {
     SweepRun run;
     const uint64_t start = h.env.cycle();
