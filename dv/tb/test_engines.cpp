@@ -371,6 +371,11 @@ SweepRun sweep_run(Harness& h, Sweep& sweep, unsigned first_at, const MarkFinder
     }
     h.expect_eq(bytes, range.second - range.first, name + ": bytes read by the training load at " + hex32(range.first));
   }
+  // Ops of one engine, resent or not, send their bursts in program order.
+  const auto l0_bursts = bursts_in(h.env.mem.ar_log(), l0_lo, l0_hi);
+  const auto l1_bursts = bursts_in(h.env.mem.ar_log(), kScratch0 + kL1, kScratch0 + kL1 + kL1Bytes);
+  h.expect(!l0_bursts.empty() && !l1_bursts.empty() && l1_bursts.front() > l0_bursts.back(),
+           name + ": a burst of L1 was sent before the last burst of L0");
   h.expect_eq(h.stat(SNR_STAT_BYTES_LOADED), h.model.stats[snr::STAT_BYTES_LOADED], name + ": BYTES_LOADED");
   h.compare_memory(name);
   h.compare_registers(true);
