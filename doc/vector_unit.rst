@@ -376,6 +376,11 @@ needs it takes its first chunk. The normalizations follow the
 specification: ``p`` is a priority encode of ``S`` or ``v``, ``q`` a shift,
 and ``rstd`` a rounding shift or a saturating left shift of ``t``.
 
+The data registers of stages 1 to 9 and 20, the first product and the row
+tags carried beside the lookup have no reset and load only when the stage
+that feeds them holds a valid row. The lookup of stages 10 to 19 still loads
+every cycle.
+
 Lane pipeline
 -------------
 

@@ -126,23 +126,28 @@ module snr_vec_norm
   end
 
   // S2-S5 PRODUCT WITH 1 / cols
+  // The multiplier takes a single enable for its whole tree. It holds only
+  // while no row is inside, because a row never waits between levels.
   logic signed [MUL_A_W+MUL_B_W-1:0] mul_p;
+  logic                              mul_busy;
+
+  logic        [        MUL_LAT-1:0] v_m;
+  tag_t                              tag_m    [MUL_LAT];
+  logic        [               47:0] b_m      [MUL_LAT];
+  logic        [               47:0] work_m   [MUL_LAT];
+
+  assign mul_busy = v_s1 || (v_m[MUL_LAT-2:0] != '0);
 
   snr_vec_mul #(
       .A_W(MUL_A_W),
       .B_W(MUL_B_W)
   ) u_mul (
       .clk(clk),
-      .en (1'b1),
+      .en (mul_busy),
       .a  (mul_a_s1),
       .b  ({1'b0, c1}),
       .p  (mul_p)
   );
-
-  logic [MUL_LAT-1:0] v_m;
-  tag_t               tag_m [MUL_LAT];
-  logic [       47:0] b_m   [MUL_LAT];
-  logic [       47:0] work_m[MUL_LAT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,13 +160,17 @@ module snr_vec_norm
   end
 
   always_ff @(posedge clk) begin
-    tag_m[0]  <= tag_s1;
-    b_m[0]    <= b_s1;
-    work_m[0] <= work_s1;
+    if (v_s1) begin
+      tag_m[0]  <= tag_s1;
+      b_m[0]    <= b_s1;
+      work_m[0] <= work_s1;
+    end
     for (int n = 1; n < MUL_LAT; n++) begin
-      tag_m[n]  <= tag_m[n-1];
-      b_m[n]    <= b_m[n-1];
-      work_m[n] <= work_m[n-1];
+      if (v_m[n-1]) begin
+        tag_m[n]  <= tag_m[n-1];
+        b_m[n]    <= b_m[n-1];
+        work_m[n] <= work_m[n-1];
+      end
     end
   end
 
@@ -191,10 +200,12 @@ module snr_vec_norm
   end
 
   always_ff @(posedge clk) begin
-    tag_s6     <= tag_m_out;
-    tag_s6.sat <= tag_m_out.sat || (uses_mul && mul_rounded[32]);
-    b_s6       <= b_m[MUL_LAT-1];
-    work_s6    <= uses_mul ? 48'(signed'(mul_rounded[31:0])) : work_m[MUL_LAT-1];
+    if (v_m[MUL_LAT-1]) begin
+      tag_s6     <= tag_m_out;
+      tag_s6.sat <= tag_m_out.sat || (uses_mul && mul_rounded[32]);
+      b_s6       <= b_m[MUL_LAT-1];
+      work_s6    <= uses_mul ? 48'(signed'(mul_rounded[31:0])) : work_m[MUL_LAT-1];
+    end
   end
 
   // S7 VARIANCE PLUS EPS
@@ -215,13 +226,15 @@ module snr_vec_norm
   end
 
   always_ff @(posedge clk) begin
-    tag_s7  <= tag_s6;
-    b_s7    <= b_s6;
-    work_s7 <= work_s6;
-    if (tag_s6.kind == K_VAR) begin
-      tag_s7.sat <= tag_s6.sat || v_sum[32];
-      tag_s7.err <= ($signed(v_sum[31:0]) <= 0);
-      work_s7    <= 48'(v_sum[31:0]);
+    if (v_s6) begin
+      tag_s7  <= tag_s6;
+      b_s7    <= b_s6;
+      work_s7 <= work_s6;
+      if (tag_s6.kind == K_VAR) begin
+        tag_s7.sat <= tag_s6.sat || v_sum[32];
+        tag_s7.err <= ($signed(v_sum[31:0]) <= 0);
+        work_s7    <= 48'(v_sum[31:0]);
+      end
     end
   end
 
@@ -252,12 +265,14 @@ module snr_vec_norm
   end
 
   always_ff @(posedge clk) begin
-    tag_s8    <= tag_s7;
-    b_s8      <= b_s7;
-    work_s8   <= work_s7;
-    p_s8      <= msb;
-    h_s8      <= h;
-    amount_s8 <= (tag_s7.kind == K_VAR) ? 7'(signed'(h)) <<< 1 : msb_less;
+    if (v_s7) begin
+      tag_s8    <= tag_s7;
+      b_s8      <= b_s7;
+      work_s8   <= work_s7;
+      p_s8      <= msb;
+      h_s8      <= h;
+      amount_s8 <= (tag_s7.kind == K_VAR) ? 7'(signed'(h)) <<< 1 : msb_less;
+    end
   end
 
   // S9 NORMALIZE
@@ -280,11 +295,13 @@ module snr_vec_norm
   end
 
   always_ff @(posedge clk) begin
-    tag_s9 <= tag_s8;
-    b_s9   <= b_s8;
-    x_s9   <= q_t'(norm_shifted[31:0]);
-    p_s9   <= p_s8;
-    h_s9   <= h_s8;
+    if (v_s8) begin
+      tag_s9 <= tag_s8;
+      b_s9   <= b_s8;
+      x_s9   <= q_t'(norm_shifted[31:0]);
+      p_s9   <= p_s8;
+      h_s9   <= h_s8;
+    end
   end
 
   // S10-S19 LOOKUP OR SECOND PRODUCT
@@ -338,12 +355,22 @@ module snr_vec_norm
   end
 
   always_ff @(posedge clk) begin
-    late_q[0] <= '{tag: tag_s9, shift: (tag_s9.kind == K_VAR) ? 6'(7'sd16 + 7'(h_s9)) : p_s9};
-    for (int n = 1; n < LOOK_LAT; n++) begin
-      late_q[n] <= late_q[n-1];
+    if (v_s9) begin
+      late_q[0] <= '{tag: tag_s9, shift: (tag_s9.kind == K_VAR) ? 6'(7'sd16 + 7'(h_s9)) : p_s9};
     end
-    value_q     <= look_value;
-    value_sat_q <= look_value_sat;
+    for (int n = 1; n < LOOK_LAT; n++) begin
+      if (v_late[n-1]) begin
+        late_q[n] <= late_q[n-1];
+      end
+    end
+  end
+
+  // The lookup answers one cycle ahead of the last late stage.
+  always_ff @(posedge clk) begin
+    if (v_late[LOOK_LAT-2]) begin
+      value_q     <= look_value;
+      value_sat_q <= look_value_sat;
+    end
   end
 
   // S20 ROW SCALARS
