@@ -312,7 +312,7 @@ the shared machine.
    * - 22
      - dma
      - data
-     - ``rtl/dma/snr_dma_rd.sv:67``
+     - ``rtl/dma/snr_dma_rd.sv:69``
      - ``assign data_take = ar_free && track_in_ready && !ctl_valid && data_valid;``
      - ``assign data_take = ar_free || track_in_ready && !ctl_valid && data_valid;``
      - killed
@@ -403,7 +403,7 @@ the shared machine.
    * - 38
      - vec
      - control
-     - ``rtl/vec/snr_vec_norm.sv:357``
+     - ``rtl/vec/snr_vec_norm.sv:384``
      - ``assign last_valid = v_late[LOOK_LAT-1];``
      - ``assign last_valid = v_late[LOOK_LAT-2];``
      - killed
