@@ -447,6 +447,12 @@ void Bench::issue_op(const DmaOp& op, const StopPlan& plan) {
   op_accept_cycle_ = 0;
 }
 
+void Bench::issue_op_behind(const DmaOp& op) {
+  const unsigned e = engine_of(op);
+  wait_for([&] { return !port_[e].presenting; }, "op ahead taken");
+  issue_op(op);
+}
+
 bool Bench::op_answered(unsigned engine) const {
   for (const auto& a : answers_) {
     if (a.first == engine) return true;

@@ -122,9 +122,10 @@ class Bench {
   Rsp take_rsp();
   Rsp take_rsp(unsigned engine);
   Rsp run_op(const DmaOp& op, const StopPlan& plan = {});
-  // Presents the next op on the engine while one is open, as the command
-  // processor may. It is taken once the open op leaves the issue stage.
-  void issue_op_behind(const DmaOp& op) { issue_op(op); }
+  // Presents the next op on the engine once the op before it has been
+  // taken, as the command processor may. It is taken once the open op
+  // leaves the issue stage.
+  void issue_op_behind(const DmaOp& op);
   bool presenting(unsigned engine) const { return port_[engine].presenting; }
   size_t held(unsigned engine) const { return port_[engine].held.size(); }
   void raise_stop();  // the class of the engine's newest op, on that engine

@@ -1,3 +1,4 @@
+#include <array>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -714,8 +715,8 @@ void test_stop_midline(Bench& b) {
     b.compare_spad(RefDma::spad_lines(op), "mid-line stop and resume");
   }
 
-  // The next op is taken in the answer cycle of a stopped op while stop is
-  // still high, and must run to its end.
+  // An inference op taken behind a stopped training op while the training
+  // stop is still high must run to its end.
   DmaOp first;
   first.entry = static_cast<uint8_t>(region.entry);
   first.rows = 16;
@@ -735,12 +736,12 @@ void test_stop_midline(Bench& b) {
   b.wait_for([&] { return b.op_answered(); }, "stopped op answer");
   const Rsp stopped = b.take_rsp();
   EXPECT(stopped.status == RSP_STOPPED, "op ahead of the hand-off answered %u", stopped.status);
-  b.wait_for([&] { return b.op_answered(); }, "op taken in the answer cycle");
+  b.wait_for([&] { return b.op_answered(); }, "op taken behind the stopped op");
   const Rsp handed = b.take_rsp();
-  EXPECT(handed.status == RSP_DONE, "op taken in the answer cycle answered %u next 0x%08x", handed.status,
+  EXPECT(handed.status == RSP_DONE, "op taken behind the stopped op answered %u next 0x%08x", handed.status,
          handed.next);
   b.ref.move(second, second_res.addr, 0);
-  b.compare_spad(RefDma::spad_lines(second), "op taken in the answer cycle");
+  b.compare_spad(RefDma::spad_lines(second), "op taken behind the stopped op");
   first.start = stopped.next;
   EXPECT(b.run_op(first).status == RSP_DONE, "resume after the hand-off");
   b.ref.move(first, first_res.addr, 0);
@@ -1286,6 +1287,386 @@ void test_stop_queued(Bench& b) {
   b.check_beats("queued stop");
 }
 
+// TWO ENGINES
+// Bytes a cycle that a move of `beats` beats must reach at this memory
+// latency: one beat a cycle, less one latency and 64 cycles of op start and
+// scratchpad delay over the whole move.
+double near_full_rate(uint64_t beats, unsigned latency) {
+  return 16.0 * double(beats) / double(beats + latency + 64);
+}
+
+// Runs every op of `ops` on its engine, presenting the next op while the
+// engine holds fewer than two, and returns the answers in order per engine.
+std::array<std::vector<Rsp>, 2> run_queued(Bench& b, const std::vector<DmaOp>& ops, uint64_t first_accept[2]) {
+  std::array<std::vector<Rsp>, 2> answers;
+  std::array<size_t, 2> want{};
+  std::array<std::vector<const DmaOp*>, 2> queue;
+  for (const DmaOp& op : ops) {
+    queue[Bench::engine_of(op)].push_back(&op);
+    ++want[Bench::engine_of(op)];
+  }
+  std::array<size_t, 2> issued{};
+  first_accept[0] = first_accept[1] = 0;
+  const uint64_t limit = b.cycle + 400000;
+  while (answers[0].size() < want[0] || answers[1].size() < want[1]) {
+    EXPECT(b.cycle < limit, "watchdog: queued ops not answered");
+    for (unsigned e = 0; e < 2; ++e) {
+      if (issued[e] < want[e] && !b.presenting(e) && b.held(e) < 2) {
+        b.issue_op(*queue[e][issued[e]]);
+        ++issued[e];
+      }
+    }
+    b.tick();
+    for (unsigned e = 0; e < 2; ++e) {
+      if (first_accept[e] == 0 && b.held(e) > 0) first_accept[e] = b.last_accept_cycle(e);
+      while (b.op_answered(e)) answers[e].push_back(b.take_rsp(e));
+    }
+  }
+  return answers;
+}
+
+// A long load and a long store at once run full duplex, each near 16 bytes
+// a cycle, and a descriptor fetch and a status write issued during them go
+// ahead of the data bursts.
+void test_duplex(Bench& b) {
+  const Layout layout = make_layout(b, 0, 2, 0x20000, 0x20000);
+  b.fill_spad(0, 4096);
+  for (const unsigned latency : {50u, 200u}) {
+    fast_memory(b, latency);
+    DmaOp load;
+    load.entry = static_cast<uint8_t>(layout.regions[0].entry);
+    load.rows = 2;
+    load.row_bytes = 32768;
+    load.mem_pitch = 32768;
+    load.spad_pitch = 512;
+    load.spad_line = 0;
+    DmaOp store = load;
+    store.subop = 1;
+    store.entry = static_cast<uint8_t>(layout.regions[1].entry);
+    store.spad_line = 2048;
+    const Resolution load_res = b.ref.check(load);
+    const Resolution store_res = b.ref.check(store);
+    EXPECT(load_res.err == ERR_NONE && store_res.err == ERR_NONE, "duplex ops rejected");
+
+    b.issue_op(load);
+    b.issue_op(store);
+    b.tick(1000);
+    b.issue_ctl({CTL_DESC, INFER, kRing0 + 64 * (latency / 50), 0, 0, 0});
+    b.wait_for([&] { return b.ctl_answered(); }, "fetch during duplex moves");
+    EXPECT(!b.take_ctl().error, "fetch during duplex moves failed");
+    EXPECT(b.data_ar_after_ctl <= 1, "fetch during duplex moves: %u data reads presented ahead of it",
+           b.data_ar_after_ctl);
+    b.issue_ctl({CTL_STATUS, INFER, kRing0 + 64 * (latency / 50) + 56, 0, 0, 0x5a5a0000u + latency});
+    b.wait_for([&] { return b.ctl_answered(); }, "status write during duplex moves");
+    EXPECT(!b.take_ctl().error, "status write during duplex moves failed");
+    EXPECT(b.data_aw_after_ctl <= 1, "status write during duplex moves: %u data writes presented ahead of it",
+           b.data_aw_after_ctl);
+    b.wait_for([&] { return b.op_answered(0) && b.op_answered(1); }, "duplex answers");
+    const Rsp load_rsp = b.take_rsp(0);
+    const Rsp store_rsp = b.take_rsp(1);
+    EXPECT(load_rsp.status == RSP_DONE && store_rsp.status == RSP_DONE, "duplex answers %u and %u",
+           load_rsp.status, store_rsp.status);
+    const uint64_t bytes = uint64_t{load.rows} * load.row_bytes;
+    const double load_rate = double(bytes) / double(b.last_answer_cycle(0) - b.last_accept_cycle(0));
+    const double store_rate = double(bytes) / double(b.last_answer_cycle(1) - b.last_accept_cycle(1));
+    const double bound = near_full_rate(bytes / 16, latency);
+    std::printf("  load and store of 64 KB at once, latency %u: load %.2f, store %.2f bytes a cycle, bound %.2f\n",
+                latency, load_rate, store_rate, bound);
+    EXPECT(load_rate >= bound && store_rate >= bound, "duplex at latency %u: %.2f and %.2f bytes a cycle, bound %.2f",
+           latency, load_rate, store_rate, bound);
+    b.settle();
+    b.ref.move(load, load_res.addr, 0);
+    b.ref.move(store, store_res.addr, 0);
+    b.compare_spad(RefDma::spad_lines(load), "duplex load");
+    for (const auto& range : RefDma::mem_ranges(store, store_res.addr)) {
+      b.compare_mem_range(range.first, range.second, "duplex store");
+    }
+    b.sync_mem(kRing0, kRing0 + kRingBytes0);
+  }
+  b.check_beats("duplex");
+}
+
+// Sixteen ops of 4 KB one after another on each engine, alone and both at
+// once. The next op follows the last burst of the one before it, so the
+// memory latency is paid once per sequence.
+void test_back_to_back(Bench& b) {
+  const Layout layout = make_layout(b, 0, 2, 0x20000, 0x20000);
+  b.fill_spad(0, 4096);
+  for (const unsigned latency : {50u, 200u}) {
+    fast_memory(b, latency);
+    for (const unsigned mask : {1u, 2u, 3u}) {
+      std::vector<DmaOp> ops;
+      for (unsigned e = 0; e < 2; ++e) {
+        if (!(mask >> e & 1)) continue;
+        for (unsigned i = 0; i < 16; ++i) {
+          DmaOp op;
+          op.subop = static_cast<uint8_t>(e);
+          op.entry = static_cast<uint8_t>(layout.regions[e].entry);
+          op.cls = i % 3 == 2 ? INFER : TRAIN;
+          op.rows = 1;
+          op.row_bytes = 4096;
+          op.offset = 4096 * i;
+          op.spad_line = 2048 * e + 64 * i;
+          ops.push_back(op);
+        }
+      }
+      std::vector<Resolution> res;
+      for (const DmaOp& op : ops) res.push_back(b.ref.check(op));
+      uint64_t first_accept[2];
+      const auto answers = run_queued(b, ops, first_accept);
+      for (unsigned e = 0; e < 2; ++e) {
+        if (!(mask >> e & 1)) continue;
+        for (const Rsp& rsp : answers[e]) EXPECT(rsp.status == RSP_DONE, "back-to-back op answered %u", rsp.status);
+        const double rate = 16.0 * 4096 / double(b.last_answer_cycle(e) - first_accept[e]);
+        const double bound = near_full_rate(16 * 256, latency);
+        std::printf("  16 %ss of 4 KB%s, latency %u: %.2f bytes a cycle, bound %.2f\n", e ? "store" : "load",
+                    mask == 3 ? " beside the other engine" : "", latency, rate, bound);
+        EXPECT(rate >= bound, "16 %ss of 4 KB at latency %u: %.2f bytes a cycle, bound %.2f", e ? "store" : "load",
+               latency, rate, bound);
+      }
+      b.settle();
+      for (size_t i = 0; i < ops.size(); ++i) {
+        b.ref.move(ops[i], res[i].addr, 0);
+        if (ops[i].store()) {
+          for (const auto& range : RefDma::mem_ranges(ops[i], res[i].addr)) {
+            b.compare_mem_range(range.first, range.second, "back-to-back store");
+          }
+        } else {
+          b.compare_spad(RefDma::spad_lines(ops[i]), "back-to-back load");
+        }
+      }
+    }
+  }
+  b.check_beats("back to back");
+}
+
+// A training op that has sent every burst waits 2,500 cycles for its B
+// responses or read data while the training stop is up. It answers done,
+// the inference op taken behind it is never stopped, and a training op
+// taken after them stops at its own start.
+void test_stop_class(Bench& b) {
+  const Layout layout = make_layout(b, 0, 2, 0x10000, 0x10000);
+  b.fill_spad(0, 4096);
+  for (unsigned e = 0; e < 2; ++e) {
+    fast_memory(b, 10);
+    if (e == 1) {
+      b.mem.config().b_lat_min = b.mem.config().b_lat_max = 2500;
+    } else {
+      b.mem.config().r_lat_min = b.mem.config().r_lat_max = 2500;
+    }
+    DmaOp train;
+    train.subop = static_cast<uint8_t>(e);
+    train.entry = static_cast<uint8_t>(layout.regions[e].entry);
+    train.rows = 1;
+    train.row_bytes = 2048;
+    train.spad_line = 100;
+    DmaOp infer = train;
+    infer.cls = INFER;
+    infer.offset = 0x4000;
+    infer.spad_line = 200;
+    DmaOp late = train;
+    late.rows = 4;
+    late.mem_pitch = 2048;
+    late.spad_pitch = 32;
+    late.offset = 0x8000;
+    late.spad_line = 300;
+    late.start = (2u << 16) | 128;
+    const Resolution train_res = b.ref.check(train);
+    const Resolution infer_res = b.ref.check(infer);
+    const Resolution late_res = b.ref.check(late);
+    const size_t train_bursts = RefDma::bursts(train, train_res.addr).size();
+    const char* what = e ? "store" : "load";
+
+    b.data_ar.clear();
+    b.data_aw.clear();
+    const std::vector<Burst>& sent = e ? b.data_aw : b.data_ar;
+    b.issue_op(train);
+    b.wait_for([&] { return sent.size() == train_bursts; }, "training op fully issued");
+    b.tick(20);
+    b.set_stop(e, 1u << TRAIN);
+    b.issue_op(infer);
+    const uint64_t presented = b.cycle;
+    b.wait_for([&] { return !b.presenting(e); }, "inference op taken");
+    EXPECT(b.cycle - presented < 20, "%s: inference op taken %llu cycles after it was presented", what,
+           static_cast<unsigned long long>(b.cycle - presented));
+    EXPECT(!b.op_answered(e), "%s: training op answered before the inference op was taken", what);
+    b.issue_op(late);
+    b.wait_for([&] { return b.op_answered(e); }, "training answer");
+    const Rsp train_rsp = b.take_rsp(e);
+    b.wait_for([&] { return b.op_answered(e); }, "inference answer");
+    const Rsp infer_rsp = b.take_rsp(e);
+    b.wait_for([&] { return b.op_answered(e); }, "late training answer");
+    const Rsp late_rsp = b.take_rsp(e);
+    EXPECT(train_rsp.status == RSP_DONE, "%s: fully issued training op answered %u", what, train_rsp.status);
+    EXPECT(infer_rsp.status == RSP_DONE, "%s: inference op behind it answered %u", what, infer_rsp.status);
+    EXPECT(late_rsp.status == RSP_STOPPED && late_rsp.next == late.start,
+           "%s: training op taken under the stop answered %u next 0x%08x, expected stopped at 0x%08x", what,
+           late_rsp.status, late_rsp.next, late.start);
+    EXPECT(sent.size() == train_bursts + RefDma::bursts(infer, infer_res.addr).size(),
+           "%s: %zu data bursts, expected those of the training and inference ops", what, sent.size());
+    b.set_stop(e, 0);
+    b.release_stop();
+    EXPECT(b.run_op(late).status == RSP_DONE, "%s: resumed training op not done", what);
+    b.settle();
+    b.ref.move(train, train_res.addr, 0);
+    b.ref.move(infer, infer_res.addr, 0);
+    b.ref.move(late, late_res.addr, late.start);
+    for (const DmaOp* op : {&train, &infer, &late}) {
+      const uint64_t addr = op == &train ? train_res.addr : op == &infer ? infer_res.addr : late_res.addr;
+      if (op->store()) {
+        for (const auto& range : RefDma::mem_ranges(*op, addr)) b.compare_mem_range(range.first, range.second, what);
+      } else {
+        b.compare_spad(RefDma::spad_lines(*op), what);
+      }
+    }
+  }
+  b.check_beats("stop per class");
+}
+
+// A stop seen before the first burst answers stopped at the op's own start,
+// also for a reissued op that starts inside the move, with no burst sent.
+void test_stop_at_start(Bench& b) {
+  const Layout layout = make_layout(b, 0, 2, 0x10000, 0x10000);
+  b.fill_spad(0, 4096);
+  fast_memory(b, 20);
+  for (unsigned e = 0; e < 2; ++e) {
+    for (const uint32_t start : {0u, (1u << 16) | 64u, (2u << 16) | 192u}) {
+      DmaOp op;
+      op.subop = static_cast<uint8_t>(e);
+      op.entry = static_cast<uint8_t>(layout.regions[e].entry);
+      op.cls = start == 0 ? INFER : TRAIN;
+      op.rows = 3;
+      op.row_bytes = 300;
+      op.mem_pitch = 512;
+      op.spad_pitch = 5;
+      op.spad_line = 400 + 100 * e;
+      op.start = start;
+      const Resolution res = b.ref.check(op);
+      b.set_stop(e, 1u << op.cls);
+      b.tick(2);
+      b.data_ar.clear();
+      b.data_aw.clear();
+      const Rsp stopped = b.run_op(op);
+      EXPECT(stopped.status == RSP_STOPPED && stopped.next == start,
+             "engine %u start 0x%08x: answer %u next 0x%08x under a stop", e, start, stopped.status, stopped.next);
+      EXPECT(b.data_ar.empty() && b.data_aw.empty(), "engine %u: a burst was sent under a stop before the first", e);
+      // the stop of the other class does not reach it
+      b.set_stop(e, 1u << (op.cls ^ 1));
+      const Rsp done = b.run_op(op);
+      EXPECT(done.status == RSP_DONE, "engine %u start 0x%08x: answer %u under the other class's stop", e, start,
+             done.status);
+      b.set_stop(e, 0);
+      b.release_stop();
+      b.settle();
+      b.ref.move(op, res.addr, start);
+      if (op.store()) {
+        for (const auto& range : RefDma::mem_ranges(op, res.addr)) {
+          b.compare_mem_range(range.first, range.second, "stop at start");
+        }
+      } else {
+        b.compare_spad(RefDma::spad_lines(op), "stop at start");
+      }
+    }
+  }
+  b.check_beats("stop at start");
+}
+
+// A read error fails its load, stops a load of the same class taken behind
+// it and leaves one of the other class alone.
+void test_error_behind(Bench& b) {
+  const Layout layout = make_layout(b, 0, 1, 0x20000, 0x20000);
+  const Region& region = layout.regions[0];
+  b.fill_spad(0, 4096);
+  for (const uint8_t cls : {uint8_t{TRAIN}, uint8_t{INFER}}) {
+    fast_memory(b, 300);
+    DmaOp first;
+    first.entry = static_cast<uint8_t>(region.entry);
+    first.rows = 1;
+    first.row_bytes = 2048;
+    first.spad_line = 100;
+    DmaOp second = first;
+    second.cls = cls;
+    second.rows = 16;
+    second.row_bytes = 4096;
+    second.mem_pitch = 4096;
+    second.spad_pitch = 64;
+    second.offset = 0x4000;
+    second.spad_line = 1000;
+    const Resolution first_res = b.ref.check(first);
+    const Resolution second_res = b.ref.check(second);
+    b.mem.add_error(first_res.addr + 1024, first_res.addr + 1040, true, false);
+    b.issue_op(first);
+    b.issue_op_behind(second);
+    b.wait_for([&] { return b.op_answered(0); }, "failed load");
+    const Rsp failed = b.take_rsp(0);
+    b.wait_for([&] { return b.op_answered(0); }, "load behind the failed one");
+    const Rsp behind = b.take_rsp(0);
+    b.mem.clear_errors();
+    EXPECT(failed.status == RSP_ERROR && failed.err == ERR_RD_RESP, "failed load answered %u err 0x%02x",
+           failed.status, failed.err);
+    if (cls == TRAIN) {
+      EXPECT(behind.status == RSP_STOPPED, "training load behind a failed training load answered %u",
+             behind.status);
+      DmaOp rest = second;
+      rest.start = behind.next;
+      EXPECT(b.run_op(rest).status == RSP_DONE, "resume after a stop by a failed op");
+    } else {
+      EXPECT(behind.status == RSP_DONE, "inference load behind a failed training load answered %u", behind.status);
+    }
+    b.settle();
+    b.ref.move(second, second_res.addr, 0);
+    b.compare_spad(RefDma::spad_lines(second), "load behind a failed load");
+    b.sync_spad(RefDma::spad_lines(first));
+    EXPECT(b.top->rd_err == 1u, "read error flags 0x%x, expected the training flag", b.top->rd_err);
+    b.clear_flags(3);
+  }
+  b.check_beats("error behind");
+}
+
+// An op that fails its checks at once still answers after the long op
+// taken ahead of it.
+void test_answer_order(Bench& b) {
+  const Layout layout = make_layout(b, 0, 2, 0x20000, 0x20000);
+  b.fill_spad(0, 4096);
+  fast_memory(b, 100);
+  for (unsigned e = 0; e < 2; ++e) {
+    DmaOp first;
+    first.subop = static_cast<uint8_t>(e);
+    first.entry = static_cast<uint8_t>(layout.regions[e].entry);
+    first.rows = 8;
+    first.row_bytes = 4096;
+    first.mem_pitch = 4096;
+    first.spad_pitch = 64;
+    first.spad_line = 100;
+    DmaOp second = first;
+    second.cls = INFER;
+    second.rows = 1;
+    second.win_base = 101;
+    const Resolution first_res = b.ref.check(first);
+    EXPECT(b.ref.check(second).err == ERR_WINDOW, "window op not rejected by the model");
+    b.issue_op(first);
+    b.issue_op_behind(second);
+    b.wait_for([&] { return b.held(e) == 2; }, "two ops held");
+    b.wait_for([&] { return b.op_answered(e); }, "first answer");
+    const Rsp a = b.take_rsp(e);
+    b.wait_for([&] { return b.op_answered(e); }, "second answer");
+    const Rsp c = b.take_rsp(e);
+    EXPECT(a.status == RSP_DONE && c.status == RSP_ERROR && c.err == ERR_WINDOW,
+           "engine %u: answers %u then %u err 0x%02x, expected done then the window error", e, a.status, c.status,
+           c.err);
+    b.settle();
+    b.ref.move(first, first_res.addr, 0);
+    if (first.store()) {
+      for (const auto& range : RefDma::mem_ranges(first, first_res.addr)) {
+        b.compare_mem_range(range.first, range.second, "answer order");
+      }
+    } else {
+      b.compare_spad(RefDma::spad_lines(first), "answer order");
+    }
+  }
+  b.check_beats("answer order");
+}
+
 }  // namespace
 }  // namespace dmatb
 
@@ -1314,6 +1695,12 @@ int main(int argc, char** argv) {
       {"streaming", test_streaming},
       {"streamed_stop", test_streamed_stop},
       {"stop_queued", test_stop_queued},
+      {"duplex", test_duplex},
+      {"back_to_back", test_back_to_back},
+      {"stop_class", test_stop_class},
+      {"stop_at_start", test_stop_at_start},
+      {"error_behind", test_error_behind},
+      {"answer_order", test_answer_order},
   };
 
   Bench bench(seed);
