@@ -4,21 +4,27 @@ DMA
 The DMA (``snr_dma``) moves 2-D blocks between AXI memory and the
 scratchpad for the DMA ops of both job classes, and serves the command
 processor's control port (descriptor fetch, status write-back and program
-preload). It is the block's only AXI4 manager. The op format, the checks
-that the specification names and the AXI rules are in the interface
-specification, sections "DMA", "Ports" and "Tensor version table". This
+preload). It is the block's only AXI4 manager. It contains two execution
+units: the load engine (memory to scratchpad, AR and R) and the store
+engine (scratchpad to memory, AW, W and B). Each has its own op port, stop
+and answer, so a load and a store run at the same time and the AXI port
+carries reads and writes at once. The op format, the checks that the
+specification names and the AXI rules are in the interface specification,
+sections "DMA", "DMA engines", "Ports" and "Tensor version table". This
 note covers how the unit is built and the choices that the specification
 leaves to it.
 
 Structure
 ---------
 
-The unit is five modules:
+Each engine is an op front end and an address generator. The read path
+sits under the load engine and the write path under the store engine:
 
-* ``snr_dma_op`` takes an op, checks it, resolves it once through the
-  version table, computes the start position and answers.
-* ``snr_dma_agen`` walks the op row by row and cuts it into bursts, one
-  burst a cycle.
+* ``snr_dma_op`` (one per engine, ``STORE`` selects the direction) takes
+  an op, checks it, resolves it once through the version table, computes
+  the start position, keeps the two op records and answers in order.
+* ``snr_dma_agen`` (one per engine) walks the issuing op row by row and
+  cuts it into bursts, one burst a cycle.
 * ``snr_dma_rd`` issues read bursts, tracks them in order, assembles
   returned beats into scratchpad lines and writes them.
 * ``snr_dma_wr`` queues store bursts, reads the scratchpad lines they
@@ -26,23 +32,26 @@ The unit is five modules:
   per class.
 * ``snr_dma_ctl`` turns control requests into bursts and answers them.
 
-Data bursts come from the address generator and control bursts from the
-control engine. Both enter the same AR and AW output registers, and a
-control burst wins when both are ready. A store burst first waits in a
-queue of four in the write engine (see "Stores"). Every burst that enters
-an output register is pushed at the same time into the queue that follows
-it to its last data beat (reads) or its B response (writes). These queues
-are 16 deep, so they set the limit of 16 read and 16 write bursts in
-flight.
+The two front ends share the version-table port through a round-robin
+arbiter (``snr_rr_arb``) with one request in flight, and the answer goes
+back to the engine that asked. Load bursts and control reads enter the AR
+output register, and store bursts and status writes the AW output
+register. A control burst wins when both are ready. A store burst first
+waits in a queue of four in the write path (see "Stores"). Every burst
+that enters an output register is pushed at the same time into the queue
+that follows it to its last data beat (reads) or its B response (writes).
+These queues are 16 deep, so they set the limit of 16 read and 16 write
+bursts in flight, counted over both ops of an engine and the control port.
 
 ::
 
-   op port --> snr_dma_op --> snr_dma_agen --+--> snr_dma_rd --> AR / R
-                  |   ^                      |        |
-          version table                      |        +--> scratchpad write port
-                                             +--> snr_dma_wr --> AW / W / B
-   control port --> snr_dma_ctl -------------+        |
-                                                      +--> scratchpad read port
+   load op port  --> snr_dma_op --> snr_dma_agen --> snr_dma_rd --> AR / R
+                        |                     ^          |
+                        +-- version table --+ |          +--> scratchpad write port
+                        |      (arbiter)     | |
+   store op port --> snr_dma_op --> snr_dma_agen --> snr_dma_wr --> AW / W / B
+                                               |          |
+   control port  --> snr_dma_ctl --------------+          +--> scratchpad read port
 
 Ports
 -----
@@ -51,19 +60,23 @@ Ports
 port                            dir    use
 ==============================  =====  ==================================================
 ``m_axi_*``                     man    AXI4, 128-bit data, ID 0 in both directions
-``cp_dma_op_*``                 in     op, valid/ready, taken only while idle
-``cp_dma_stop``                 in     stop level, see "Stop"
-``dma_cp_rsp_*``                out    one-cycle answer per op
+``cp_ld_op_*`` / ``ld_cp_op_*`` in/out load engine op, valid/ready
+``cp_ld_stop[c]``               in     stop level of class ``c`` for the load engine
+``ld_cp_rsp_*``                 out    one-cycle answer per load op
+``cp_st_op_*`` / ``st_cp_op_*`` in/out store engine op, valid/ready
+``cp_st_stop[c]``               in     stop level of class ``c`` for the store engine
+``st_cp_rsp_*``                 out    one-cycle answer per store op
+``ld_cp_busy``, ``st_cp_busy``  out    the engine holds an op, from its handshake to its answer
 ``cp_dma_ctl_*``                in     control request, valid/ready, one at a time
 ``dma_cp_ctl_rsp_*``            out    one-cycle answer per control request
 ``dma_cp_wr_pending[c]``        out    class ``c`` has write bursts without a B response
+``dma_cp_rd_pending[c]``        out    class ``c`` has read bursts or lines in flight
 ``dma_cp_wr_err[c]``            out    sticky, a write burst of class ``c`` got SLVERR or DECERR
 ``dma_cp_rd_err[c]``            out    sticky, a read beat of class ``c`` got SLVERR or DECERR
 ``cp_dma_flag_clear[c]``        in     clears both sticky flags of class ``c``
 ``dma_tt_*`` / ``tt_dma_*``     out    resolution request and answer, once per op
-``dma_spad_r_*``                out    scratchpad read port (``DMA_R``), stores only
-``dma_spad_w_*``                out    scratchpad write port (``DMA_W``), loads and preloads
-``dma_cp_busy``                 out    an op is in the unit, from accept to answer
+``dma_spad_r_*``                out    scratchpad read port (``DMA_R``), store engine
+``dma_spad_w_*``                out    scratchpad write port (``DMA_W``), load engine and preloads
 ``dma_cp_ld_beat``              out    R handshake of a data beat of a load
 ``dma_cp_st_beat``              out    W handshake of a data beat of a store
 ``dma_cp_data_burst[c]``        out    AR or AW handshake of a data burst of class ``c``
@@ -75,20 +88,44 @@ resolution ports take nothing until the first clock edge after reset.
 Op handling
 -----------
 
-An op is taken only when no other op is in the unit. Ops of the two classes
-therefore never overlap in the unit, and every read and every W beat of an
-op has finished before its answer. Only B responses of a stopped or failed
-store can outlive its answer.
+Each engine holds up to two ops, of either class, in two records kept in
+op order. The newest op is the issuing op while it is checked, resolved
+and sends its bursts. It leaves the issue stage when it has sent its last
+burst, has stopped or has failed, and its record then waits for its data
+or responses. ``*_op_ready`` is high when the issue stage is free and
+fewer than two records are held, so the next op is taken in the cycle
+after the issuing op leaves, and its bursts follow after its own check and
+resolution while the older op's data is still in flight. A store leaves
+the issue stage only when no burst of it waits in the store queue.
+
+Answers leave in op order, one a cycle at most, from the oldest record:
+
+* a load, when every burst it sent has returned its last beat and every
+  line it assembled has been taken by the scratchpad write port,
+* a store that is done, when the B response of its last burst has arrived,
+* a stopped or failed store, when every W beat of its sent bursts has gone
+  (its B responses are not waited for),
+* an op that failed its checks or its resolution, at once once it is the
+  oldest.
+
+A younger op that is ready to answer waits for the older one, so an op
+that fails its checks behind a long move answers after that move.
+
+Every burst and every queued scratchpad line carries the record of its op,
+so the last R beat, the last W beat and the B response of a burst, and a
+line leaving the scratchpad queue, are counted against the right op.
 
 The unit checks the op in this order. The first failing check answers with
 its code, and no burst is issued and nothing is written. A field or window
-error is answered four cycles after the accept.
+error is answered five cycles after the handshake when no older op is
+held.
 
-#. ``ERR_BAD_OP``: subop other than 0 or 1, ``rows`` of 0, ``row_bytes`` of
-   0 or above 65,535, ``mem_offset`` or ``mem_pitch`` not a multiple of 16,
-   a store without ``mflags[0]``, an entry above 63 with ``mflags[0]``, a
-   start outside the op (see below), or an absolute footprint that ends
-   past ``2^40``.
+#. ``ERR_BAD_OP``: on the load engine a subop other than 0, on the store
+   engine a subop other than 1, ``rows`` of 0, ``row_bytes`` of 0 or above
+   65,535, ``mem_offset`` or ``mem_pitch`` not a multiple of 16, a store
+   without ``mflags[0]``, an entry above 63 with ``mflags[0]``, a start
+   outside the op (see below), or an absolute footprint that ends past
+   ``2^40``.
 #. ``ERR_WINDOW``: ``spad_line`` below ``win_base``, or ``spad_line +
    (rows - 1) * spad_pitch + ceil(row_bytes / 64)`` above ``win_limit``. The
    whole op is checked, whatever its start.
@@ -108,8 +145,10 @@ read), and the first byte of row ``r`` is at ``base + mem_offset + r *
 mem_pitch``. With an entry that sum stays below ``2^40`` because the table
 accepts no region that ends past it.
 
-A move through an entry takes 11 cycles from the accept to its first AR or
-AW, and an absolute read 28 cycles, most of them in the table's scan.
+A move through an entry takes 11 cycles from the handshake to its first AR
+or AW, and an absolute read 28 cycles, most of them in the table's scan.
+When both engines ask the table in the same cycle, one waits for the
+other's answer.
 
 Work units and the start index
 ------------------------------
@@ -165,14 +204,16 @@ whose first beats came from the burst before it. The partial line is held
 in the unit. Control bursts keep their own line buffer, because a
 descriptor fetch or a preload can fall between two such bursts.
 
-A load answers done when its last burst has returned and every line has
-been taken by the scratchpad.
+Queued lines carry their op's record and class. A load answers done when
+its last burst has returned and every one of its own lines has been taken
+by the scratchpad, whatever lines of the next op or of a preload follow
+them in the queue.
 
 Stores
 ------
 
 Store bursts from the address generator enter a queue of four in the
-write engine, and the lines that each burst touches (at most four) are
+write path, and the lines that each burst touches (at most four) are
 requested from the scratchpad as it enters. The burst leaves the queue for
 the AW register when one of the 16 write slots is free. When 16 writes are
 open, a B response frees a slot and the next burst's lines are already
@@ -199,21 +240,27 @@ answers done only when the B response of its last burst has arrived.
 Stop
 ----
 
-``cp_dma_stop`` is a level, sampled from the cycle an op is accepted until
-its answer. It is ignored in the cycle of an answer, because the command
-processor holds it for the op that is answering. An op accepted in that
-cycle sees it only if it is still high a cycle later.
+``cp_ld_stop[c]`` and ``cp_st_stop[c]`` are levels, one per class. Each
+engine samples them a cycle late and applies the bit of the issuing op's
+class to the issuing op only, at its next work-unit boundary. An op that
+has left the issue stage is never stopped, and an op of the other class
+never sees the stop. An inference op taken behind a training op that has
+sent all its bursts therefore runs to its end while the training stop is
+up, and the training op answers done when its data or responses are in.
 
-Once stop is seen, the address generator issues no burst that starts on a
-line boundary. If its position is inside a line (after a 4 KB split), it
-issues one short burst up to the line boundary or the row end first. The
-unit then answers ``RSP_STOPPED`` with ``next`` set to that position:
+Once the issuing op sees a stop, its address generator issues no burst
+that starts on a line boundary. If its position is inside a line (after a
+4 KB split), it issues one short burst up to the line boundary or the row
+end first. The op then leaves the issue stage and answers ``RSP_STOPPED``
+in its turn, with ``next`` set to that position:
 
-* a load when every issued burst has returned and its lines have been taken
-  by the scratchpad,
-* a store when every W beat of its issued bursts has been sent. Its B
-  responses are not waited for. A write error among them sets the class
-  flag only, as described under "Errors during a move".
+* a load when every burst it sent has returned and its lines have been
+  taken by the scratchpad,
+* a store when every W beat of its sent bursts has gone. Its B responses
+  are not waited for. A write error among them sets the class flag only,
+  as described under "Errors during a move".
+
+If the stop drops before the op reaches a line boundary, the op goes on.
 
 A store can have bursts in its queue that have not been sent. Under a stop
 the queue sends no burst that starts on a line boundary. The first such
@@ -223,13 +270,13 @@ line after a 4 KB split is sent whole first, so the op then stops at the
 line boundary where that burst ends, one burst later than the address
 generator alone would. It waits for a free write slot like any burst. The
 lines read for dropped bursts are discarded once every W beat of the sent
-bursts has gone, before the op answers.
+bursts has gone (older ops' included), before the op leaves the issue stage,
+so no stale line reaches the next op.
 
-If every burst of the op had been sent when stop was seen, the op runs to
-its end and answers done, a store after its last B response. A stop seen
-before the first burst gives ``next`` equal to the start. The checks and the
-table resolution are done first, so an op with a fault answers the error
-and not the stop.
+A stop seen before the first burst, after the checks and the resolution,
+answers stopped with ``next`` equal to the op's own start, so a reissued op
+that is stopped again keeps its place. The checks and the table resolution
+come first, so an op with a fault answers the error and not the stop.
 
 Because a stopped run ends on a line boundary or a row end and has written
 every unit before ``next``, and a new run starts with an empty line buffer,
@@ -239,22 +286,26 @@ The final memory and scratchpad contents equal those of an unstopped run.
 Errors during a move
 --------------------
 
-A read beat with ``RRESP`` of SLVERR or DECERR fails the op with
-``ERR_RD_RESP``. A B response with SLVERR or DECERR for a burst that this
-run of the op issued, before the op has answered, fails it with
-``ERR_WR_RESP``. The first error is kept. From then on no burst is issued,
-and the op answers when its issued bursts have returned their data (loads)
-or sent their W beats (stores). After ``ERR_RD_RESP`` the op's scratchpad
-lines are unspecified, and after ``ERR_WR_RESP`` its memory rows are.
+A read beat with ``RRESP`` of SLVERR or DECERR fails the load that sent
+the burst with ``ERR_RD_RESP``. A B response with SLVERR or DECERR for a
+burst of a store that has not answered fails it with ``ERR_WR_RESP``. The
+first error is kept. A failing op that is still the issuing op sends no
+further burst and leaves the issue stage, and every op answers when its
+sent bursts have returned their data (loads) or sent their W beats
+(stores). After ``ERR_RD_RESP`` the op's scratchpad lines are unspecified,
+and after ``ERR_WR_RESP`` its memory rows are.
 
-B responses return in AW order. When an op is accepted the unit notes how
-many write bursts are still open, and the first that many B responses
-belong to older runs or to the control port. An error among them sets the
-class flag and fails nothing. This covers the B responses of a stopped run
-of the same op that come back after it has been issued again.
+An op of the same class held behind a failed op on the same engine is
+stopped as by a stop, at its next work-unit boundary or at its start if it
+has sent nothing. An op of the other class goes on.
 
-Because no op answers with reads in flight, a read error is always charged
-to the op that issued the burst.
+B responses return in AW order. When a stopped or failed store answers,
+the B responses it still owes are added to a count of responses that
+belong to no held op, and the next that many data B responses only set the
+class flag on an error. This covers the B responses of a stopped run of
+the same op that come back after it has been issued again. Because no load
+answers with reads in flight, a read error is always charged to the load
+that sent the burst.
 
 Control port
 ------------
@@ -343,22 +394,50 @@ adds a burst length only to the 12-bit page offset and steps the page
 number by a carry select, since no burst crosses 4 KB. The longest burst
 path is a 12-bit subtract, two small compares, a 12-bit add and a mux.
 
-Measured by the unit testbench (``make test``) with a memory that is
-always ready, 40 cycles of read latency and 40 cycles of write response
-latency:
+Measured by the unit testbench (``make -C dv/unit/dma run``, part of
+``make test``) with a memory that is always ready, 40 cycles of read
+latency and 40 cycles of write response latency, one op at a time:
 
 =========================  ==================  ==================
 move                       load, beats/cycle   store, beats/cycle
 =========================  ==================  ==================
-64 rows of 1,024 bytes     0.987               0.986
-128 rows of 100 bytes      0.942               0.937
-256 rows of 16 bytes       0.358               0.345
+64 rows of 1,024 bytes     0.987               0.985
+128 rows of 100 bytes      0.942               0.936
+256 rows of 16 bytes       0.358               0.343
 =========================  ==================  ==================
 
 Rows of one beat are bounded by 16 bursts over the memory latency.
 
+The two engines were measured by the same testbench with a memory that
+never stalls and answers exactly 50 or 200 cycles after the address (reads)
+or the last W beat (writes). A figure is the payload over the cycles from
+the first op handshake to the last answer of the engine. The bound that the
+tests assert is 16 bytes a cycle less one memory latency and 64 cycles over
+the whole move, ``16 * beats / (beats + latency + 64)``.
+
+=================================  =======  =====  =====  =====
+case                               latency  load   store  bound
+=================================  =======  =====  =====  =====
+64 KB load and 64 KB store at once 50       15.74  15.71  15.57
+64 KB load and 64 KB store at once 200      15.19  15.17  15.03
+16 ops of 4 KB, one engine         50       15.75  15.73  15.57
+16 ops of 4 KB, both engines       50       15.75  15.72  15.57
+16 ops of 4 KB, one engine         200      15.21  15.18  15.03
+16 ops of 4 KB, both engines       200      15.21  15.17  15.03
+=================================  =======  =====  =====  =====
+
+Figures are bytes a cycle for each direction, so with both engines the AXI
+port carries about 31 bytes a cycle. Ops of 4 KB lose only one latency per
+sequence, because each engine takes its next op when the one before it has
+sent its last burst, and the next op's 11 cycles of check and resolution
+pass while 16 bursts are open.
+
 Throughput
 ----------
+
+The figures below were measured at the top level before the DMA was split
+into two engines, and ``make perf`` has not been run since. The short-op
+and load-and-store rows there are the ones the split changes.
 
 ``make perf`` runs the DMA alone in the whole block (``perf_dma_load``,
 ``perf_dma_store``, ``perf_dma_both`` and ``perf_dma_beside_gemm``). The
@@ -437,17 +516,22 @@ Assertions
 * at most 16 read and 16 write bursts in flight, counted at the pins,
 * WLAST and RLAST on exactly the last beat, W only after its AW is
   presented, RREADY only with a read open,
-* one op in flight, an answer only for an open op, ``next`` on a line
-  boundary, an error code exactly with ``RSP_ERROR``,
+* per engine, at most two ops held, ready only with fewer than two, an
+  answer only for a held op and answers in the order the ops were taken,
+  ``next`` on a line boundary, an error code exactly with ``RSP_ERROR``,
+* a stopped answer only for an op that saw a stop of its own class, or a
+  failed op of its class ahead of it, while it was the issuing op,
+* no data burst sent for an op that has left the issue stage, so none
+  after a stop point,
 * one control request and one resolution in flight, resolution only
-  inside an op,
+  while an engine holds an op,
 * full-line scratchpad writes, scratchpad reads never more than the eight
   reserved slots,
 * the per-class write counts against the bursts presented on AW, and the
   pending outputs against those counts,
 * no store burst sent after the queue has dropped bursts at a stop, the
-  stop point on a line boundary, and no store answer while a burst waits
-  in the queue or dropped lines remain,
+  stop point on a line boundary, and no store answer while the issuing
+  store has bursts waiting in the queue or dropped lines remain,
 * nothing valid and no ready during reset.
 
 Verification
@@ -464,8 +548,9 @@ design's package, plus an extra delay that one test sets, and applies
 random backpressure on both ports. Expected results come from an independent model of the DMA
 and table rules in the testbench (``ref_dma.cpp``). In every cycle the
 bench also checks the statistics outputs against the handshakes it sees,
-with each burst attributed by address to a control request or to the op
-and its class.
+with each burst attributed by address to a control request or to the
+engine's issuing op and its class. Each engine has its own op port in the
+bench, which presents the next op while the engine holds fewer than two.
 
 =================  ======================================================================
 test               what it runs
@@ -477,8 +562,9 @@ moves_random       400 random loads and stores, bursts compared with the splitti
 stop_resume        12 moves stopped after every burst count and resumed until done,
                    with control requests and the other class between, results and
                    ``next`` checked at every stop
-stop_midline       a stop inside a line while control bursts hold AR, and an op taken
-                   in the answer cycle of a stopped op with stop still high
+stop_midline       a stop inside a line while control bursts hold AR, and an inference
+                   op taken behind a stopped training op with the training stop
+                   still high
 response_errors    read and write errors, late write errors of a stopped store under
                    another op and under its own reissue, a clear held high
 control            descriptor fetches, status writes in every lane, preloads across
@@ -500,13 +586,32 @@ stop_queued        a stop while store bursts wait in the queue behind 16 open wr
                    with slow B responses, with and without a 4 KB split inside the
                    last sent line, the stop point, the bursts sent and a later store
                    checked
+duplex             a 64 KB load and a 64 KB store at once at latencies of 50 and 200,
+                   with a descriptor fetch and a status write during them that go
+                   ahead of the data bursts, rates asserted against the bound under
+                   "Timing"
+back_to_back       16 ops of 4 KB on each engine, alone and both engines at once, at
+                   latencies of 50 and 200, rates asserted against that bound
+stop_class         a fully issued training store held 2,500 cycles for its B
+                   responses, and a training load held as long for its read data,
+                   with the training stop up: the inference op taken behind it runs to
+                   done, the held op answers done, and a training op taken after them
+                   stops at its own nonzero start
+stop_at_start      a stop before the first burst on both engines, at start 0 and at
+                   two nonzero starts, answered at the start with no burst, then the
+                   same op under the other class's stop runs to done
+error_behind       a read error fails a training load, stops a training load taken
+                   behind it (resumed to done) and leaves an inference load alone
+answer_order       an op failing its window check behind a 32 KB move on each engine
+                   answers after it
 =================  ======================================================================
 
-All fourteen tests pass (``make -C dv/unit/dma run``, part of ``make test``).
+All twenty tests pass (``make -C dv/unit/dma run``, part of ``make test``).
 At the top level, ``preempt_streamed_store`` (``make test``) stops a
 training store again and again with inference jobs while 16 writes are
 open and their B responses take 300 cycles, so stops meet queued store
-bursts, and compares memory with the model. They were also
+bursts, and compares memory with the model. Before the split into two
+engines, the unit tests were also
 checked against faults planted one at a time in a copy of the design (tail
 masking, write strobes, the load and store completion rules, the response
 split between runs, 4 KB splitting, control priority, flag clearing, the
@@ -515,4 +620,4 @@ caught. Two faults in the store queue were planted the same way: a queue
 that sends bursts past a stop point (caught by ``stop_resume`` and
 ``overtake``) and a flush that keeps the lines of dropped bursts (caught by
 the cycle watchdog in ``stop_resume``, ``response_errors`` and
-``reset_traffic``).
+``reset_traffic``). No faults have been planted in the two-engine design.
