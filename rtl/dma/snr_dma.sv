@@ -2,7 +2,11 @@
 module snr_dma
   import snr_pkg::*;
   import snr_dma_pkg::*;
-(
+#(
+    parameter int unsigned SPAD_W_DEPTH = 4,
+    parameter int unsigned LINE_DEPTH   = 8,
+    parameter int unsigned PEND_DEPTH   = 4
+) (
     input logic clk,
     input logic rst_n,
 
@@ -412,7 +416,9 @@ module snr_dma
   );
 
   // READ PATH
-  snr_dma_rd u_rd (
+  snr_dma_rd #(
+      .SPAD_W_DEPTH(SPAD_W_DEPTH)
+  ) u_rd (
       .clk                 (clk),
       .rst_n               (rst_n),
       .data_valid          (load_agen_valid),
@@ -455,7 +461,10 @@ module snr_dma
   );
 
   // WRITE PATH
-  snr_dma_wr u_wr (
+  snr_dma_wr #(
+      .LINE_DEPTH(LINE_DEPTH),
+      .PEND_DEPTH(PEND_DEPTH)
+  ) u_wr (
       .clk                 (clk),
       .rst_n               (rst_n),
       .data_valid          (store_agen_valid),

@@ -2,7 +2,9 @@
 module snr_dma_rd
   import snr_pkg::*;
   import snr_dma_pkg::*;
-(
+#(
+    parameter int unsigned SPAD_W_DEPTH = 4  // assembled lines waiting for the scratchpad
+) (
     input logic clk,
     input logic rst_n,
 
@@ -52,7 +54,6 @@ module snr_dma_rd
     output logic [LINE_BITS-1:0] ctl_line
 );
 
-  localparam int unsigned SPAD_W_DEPTH = 4;
   localparam logic [QUARTER_W-1:0] LAST_QUARTER = QUARTER_W'(BEATS_PER_LINE - 1);
 
   // ADDRESS

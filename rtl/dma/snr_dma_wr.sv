@@ -2,7 +2,10 @@
 module snr_dma_wr
   import snr_pkg::*;
   import snr_dma_pkg::*;
-(
+#(
+    parameter int unsigned LINE_DEPTH = 8,  // scratchpad lines read ahead of W
+    parameter int unsigned PEND_DEPTH = 4   // store bursts waiting for an AW slot
+) (
     input logic clk,
     input logic rst_n,
 
@@ -66,8 +69,6 @@ module snr_dma_wr
     output logic       [BURST_COUNT_W-1:0] class_count   [2]
 );
 
-  localparam int unsigned LINE_DEPTH = 8;
-  localparam int unsigned PEND_DEPTH = 4;
   localparam int unsigned CREDIT_W = $clog2(LINE_DEPTH + 1);
   localparam logic [QUARTER_W-1:0] LAST_QUARTER = QUARTER_W'(BEATS_PER_LINE - 1);
 
