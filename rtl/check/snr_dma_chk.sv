@@ -2,7 +2,9 @@
 module snr_dma_chk
   import snr_pkg::*;
   import snr_dma_pkg::*;
-(
+#(
+    parameter int unsigned LINE_SLOTS = 8  // line queue of the write path
+) (
     input logic clk,
     input logic rst_n,
 
@@ -76,6 +78,12 @@ module snr_dma_chk
     input logic       rd_data_take,
     input logic       rd_data_tag,
 
+    // BURSTS OWED TO EACH RECORD
+    input logic [BURST_COUNT_W-1:0] ld_open  [2],
+    input logic [BURST_COUNT_W-1:0] st_open  [2],
+    input logic [BURST_COUNT_W-1:0] st_bresp [2],
+    input logic [BURST_COUNT_W-1:0] st_orphan,
+
     // CONTROL AND TABLE PORTS
     input logic    cp_dma_ctl_valid,
     input logic    dma_cp_ctl_ready,
@@ -111,7 +119,6 @@ module snr_dma_chk
   localparam int unsigned OPEN_W = 6;
   localparam int unsigned LEN_SLOTS = 32;
   localparam int unsigned SLOT_W = $clog2(LEN_SLOTS);
-  localparam int unsigned LINE_SLOTS = 8;  // line queue of the write engine
 
   default clocking cb @(posedge clk);
   endclocking
@@ -465,6 +472,16 @@ module snr_dma_chk
     assign unused_engine = ^{ended, start_q[0], start_q[1], rsp.ctx, rsp.sat, op, issuing};
   end
 
+  // Bursts owed to the records never exceed the bursts in flight.
+  localparam int unsigned SUM_W = BURST_COUNT_W + 2;
+
+  a_load_owed :
+  assert property (SUM_W'(ld_open[0]) + SUM_W'(ld_open[1]) <= SUM_W'(MAX_BURSTS));
+  a_store_owed_w :
+  assert property (SUM_W'(st_open[0]) + SUM_W'(st_open[1]) <= SUM_W'(MAX_BURSTS));
+  a_store_owed_b :
+  assert property (SUM_W'(st_bresp[0]) + SUM_W'(st_bresp[1]) + SUM_W'(st_orphan) <= SUM_W'(MAX_BURSTS));
+
   // No burst leaves for a record whose issue has ended, so nothing follows a stop point.
   a_load_burst_of_issuing :
   assert property (rd_data_take |-> rd_data_tag == ld_iss && ld_issuing && !ld_ended[rd_data_tag]);
@@ -473,14 +490,16 @@ module snr_dma_chk
                    !st_ended[wr_data_issue_tag]);
 
   // SCRATCHPAD
-  logic [3:0] spad_reads_q;
+  localparam int unsigned READS_W = $clog2(LINE_SLOTS + 1) + 1;
+
+  logic [READS_W-1:0] spad_reads_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spad_reads_q <= '0;
     end else begin
-      spad_reads_q <= spad_reads_q + 4'(dma_spad_r_req_valid && spad_dma_r_req_ready) -
-                      4'(spad_dma_r_rsp_valid);
+      spad_reads_q <= spad_reads_q + READS_W'(dma_spad_r_req_valid && spad_dma_r_req_ready) -
+                      READS_W'(spad_dma_r_rsp_valid);
     end
   end
 
@@ -493,7 +512,7 @@ module snr_dma_chk
   a_spad_rsp_has_slot :
   assert property (spad_dma_r_rsp_valid |-> line_in_ready);
   a_spad_reads_reserved :
-  assert property (spad_reads_q <= 4'(LINE_SLOTS));
+  assert property (spad_reads_q <= READS_W'(LINE_SLOTS));
 
   // STORE QUEUE
   // Bursts behind a stop point are dropped, never sent, and a store answers
@@ -531,7 +550,9 @@ module snr_dma_chk
 
 endmodule
 
-bind snr_dma snr_dma_chk u_snr_dma_chk (
+bind snr_dma snr_dma_chk #(
+    .LINE_SLOTS(LINE_DEPTH)
+) u_snr_dma_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .m_axi_awvalid       (m_axi_awvalid),
@@ -598,6 +619,10 @@ bind snr_dma snr_dma_chk u_snr_dma_chk (
     .st_ended            ({u_store_op.ended_q[1], u_store_op.ended_q[0]}),
     .rd_data_take        (rd_data_take),
     .rd_data_tag         (load_agen_burst.tag),
+    .ld_open             (u_load_op.open_q),
+    .st_open             (u_store_op.open_q),
+    .st_bresp            (u_store_op.bresp_q),
+    .st_orphan           (u_store_op.orphan_q),
     .cp_dma_ctl_valid    (cp_dma_ctl_valid),
     .dma_cp_ctl_ready    (dma_cp_ctl_ready),
     .dma_cp_ctl_rsp_valid(dma_cp_ctl_rsp_valid),
