@@ -42,6 +42,9 @@ that enters an output register is pushed at the same time into the queue
 that follows it to its last data beat (reads) or its B response (writes).
 These queues are 16 deep, so they set the limit of 16 read and 16 write
 bursts in flight, counted over both ops of an engine and the control port.
+The depths of the other queues are parameters of ``snr_dma``
+(``SPAD_W_DEPTH`` 4, ``LINE_DEPTH`` 8 and ``PEND_DEPTH`` 4), which the
+shipped builds leave at these values.
 
 ::
 
@@ -347,7 +350,7 @@ Class status
 ``c`` enters the AW register until its B response, status writes included.
 ``dma_cp_rd_pending[c]`` is high from the cycle a read burst of class ``c``
 is taken for the AR register until its last R beat, and after that while
-any line of class ``c`` waits in the read engine's scratchpad write queue.
+any line of class ``c`` waits in the read path's scratchpad write queue.
 Lines of the other class do not count.
 The sticky flags are set by any error response of their class's bursts,
 whichever op or request issued them, and a clear in the same cycle as a
@@ -492,12 +495,13 @@ What the figures show:
   latency at its end.
 * Rows of 64 bytes at 200 cycles are bounded by the 16 bursts, 1 KiB per
   round trip. A burst never spans two rows.
-* Short ops lose one memory latency each, because the command processor
-  gives a unit its next op only after the unit has answered, and a load
-  answers after its last line is written and a store after its last B
-  response. A 4 KiB op at 200 cycles takes about 470 cycles for 256 beats.
-* A load and a store of one job never overlap, for the same reason, so the
-  two together stay at 16 bytes a cycle rather than 32.
+* Short ops lost one memory latency each, because the single DMA took its
+  next op only after it had answered, and a load answered after its last
+  line was written and a store after its last B response. A 4 KiB op at
+  200 cycles took about 470 cycles for 256 beats. The two engines remove
+  this loss (see "Timing").
+* A load and a store of one job did not overlap, for the same reason, so
+  the two together stayed at 16 bytes a cycle rather than 32.
 * The store queue raised stores of 64-byte rows at 200 cycles from 4.81 to
   4.92 bytes a cycle. It matters most for rows of one or two beats, where
   the unit testbench's 16-byte-row store went from 0.316 to 0.345 beats a
