@@ -608,9 +608,12 @@ error_behind       a read error fails a training load, stops a training load tak
                    behind it (resumed to done) and leaves an inference load alone
 answer_order       an op failing its window check behind a 32 KB move on each engine
                    answers after it
+engines_random     240 random loads and stores on both engines, two held per engine,
+                   with random backpressure and stop pulses of either class on either
+                   engine, stopped ops reissued from ``next``, data compared at the end
 =================  ======================================================================
 
-All twenty tests pass (``make -C dv/unit/dma run``, part of ``make test``).
+All twenty-one tests pass (``make -C dv/unit/dma run``, part of ``make test``).
 At the top level, ``preempt_streamed_store`` (``make test``) stops a
 training store again and again with inference jobs while 16 writes are
 open and their B responses take 300 cycles, so stops meet queued store

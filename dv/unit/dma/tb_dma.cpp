@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <deque>
 #include <functional>
 #include <string>
 #include <vector>
@@ -1667,6 +1668,101 @@ void test_answer_order(Bench& b) {
   b.check_beats("answer order");
 }
 
+// Random loads and stores on both engines at once, two held per engine,
+// with random memory and scratchpad backpressure and stop pulses of either
+// class on either engine. Stopped ops are reissued from `next` ahead of the
+// rest, as the command processor does. Every op has its own destination, so
+// the final contents equal those of every op run whole.
+void test_engines_random(Bench& b) {
+  const Layout layout = make_layout(b, 0, 2, 0x80000, 0x80000);
+  const Region& source = layout.regions[0];
+  const Region& sink = layout.regions[1];
+  randomize_memory(b);
+  b.fill_spad(8192, 4200);
+  struct Pending {
+    DmaOp op;
+    uint64_t addr;
+  };
+  std::array<std::deque<Pending>, 2> todo;
+  std::array<std::deque<Pending>, 2> open;
+  std::vector<Pending> all;
+  for (unsigned i = 0; i < 240; ++i) {
+    DmaOp op;
+    op.cls = b.rng() % 3 == 0 ? INFER : TRAIN;
+    op.entry = static_cast<uint8_t>(source.entry);
+    if (i % 2 == 0) {
+      random_shape(b, op, source.size, 4, 600);
+      op.spad_line = 64 * (i / 2);
+    } else {
+      op.subop = 1;
+      op.entry = static_cast<uint8_t>(sink.entry);
+      random_shape(b, op, 4096, 4, 600);
+      op.offset += 4096 * (i / 2);
+      op.spad_line = static_cast<uint32_t>(8192 + pick(b.rng, 0, 4000));
+    }
+    op.win_base = 0;
+    op.win_limit = 0xFFFF;
+    const Resolution res = b.ref.check(op);
+    EXPECT(res.err == ERR_NONE, "random op %u rejected by the model with 0x%02x", i, res.err);
+    todo[op.subop].push_back({op, res.addr});
+    all.push_back({op, res.addr});
+  }
+
+  std::array<uint64_t, 2> stop_until{};
+  unsigned stops = 0;
+  unsigned reissues = 0;
+  const uint64_t limit = b.cycle + 2000000;
+  while (!todo[0].empty() || !todo[1].empty() || !open[0].empty() || !open[1].empty()) {
+    EXPECT(b.cycle < limit, "watchdog: random ops on both engines");
+    for (unsigned e = 0; e < 2; ++e) {
+      if (!todo[e].empty() && !b.presenting(e) && b.held(e) < 2) {
+        b.issue_op(todo[e].front().op);
+        open[e].push_back(todo[e].front());
+        todo[e].pop_front();
+      }
+      if (stop_until[e] != 0 && b.cycle >= stop_until[e]) {
+        b.set_stop(e, 0);
+        stop_until[e] = 0;
+      } else if (stop_until[e] == 0 && b.rng() % 400 == 0) {
+        b.set_stop(e, 1u + b.rng() % 3);
+        stop_until[e] = b.cycle + pick(b.rng, 5, 150);
+        ++stops;
+      }
+    }
+    b.tick();
+    for (unsigned e = 0; e < 2; ++e) {
+      while (b.op_answered(e)) {
+        const Rsp rsp = b.take_rsp(e);
+        EXPECT(!open[e].empty(), "engine %u answered with no op open", e);
+        Pending p = open[e].front();
+        open[e].pop_front();
+        EXPECT(rsp.status == RSP_DONE || rsp.status == RSP_STOPPED, "engine %u: random op answered %u err 0x%02x", e,
+               rsp.status, rsp.err);
+        if (rsp.status == RSP_STOPPED) {
+          const uint32_t row = rsp.next >> 16;
+          const uint32_t offset = rsp.next & 0xFFFF;
+          EXPECT(rsp.next >= p.op.start && row < p.op.rows && offset < p.op.row_bytes && offset % 64 == 0,
+                 "engine %u: stopped at 0x%08x from start 0x%08x", e, rsp.next, p.op.start);
+          p.op.start = rsp.next;
+          todo[e].push_front(p);
+          ++reissues;
+        }
+      }
+    }
+  }
+  b.set_stop(0, 0);
+  b.set_stop(1, 0);
+  b.release_stop();
+  b.settle();
+  std::printf("  %zu ops, %u stop pulses, %u reissues\n", all.size(), stops, reissues);
+  for (const Pending& p : all) b.ref.move(p.op, p.addr, 0);
+  std::vector<uint32_t> lines(8192);
+  for (uint32_t l = 0; l < 8192; ++l) lines[l] = l;
+  b.compare_spad(lines, "random ops on both engines");
+  b.compare_mem_range(sink.base0, sink.base0 + sink.size, "random ops on both engines");
+  b.check_beats("random ops on both engines");
+}
+
 }  // namespace
 }  // namespace dmatb
 
@@ -1701,6 +1797,7 @@ int main(int argc, char** argv) {
       {"stop_at_start", test_stop_at_start},
       {"error_behind", test_error_behind},
       {"answer_order", test_answer_order},
+      {"engines_random", test_engines_random},
   };
 
   Bench bench(seed);
