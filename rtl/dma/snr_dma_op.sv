@@ -155,14 +155,37 @@ module snr_dma_op
   assign op_accept = cp_op_valid && op_ready;
   assign busy      = valid_q[0] || valid_q[1];
 
+  // RECORD VIEWS
+  // Records are picked by muxes on the one-bit pointers.
+  logic                           head_valid;
+  logic                           head_ended;
+  logic                           head_stopped;
+  err_e                           head_err;
+  logic       [             31:0] head_next;
+  logic       [BURST_COUNT_W-1:0] head_open;
+  logic       [BURST_COUNT_W-1:0] head_bresp;
+  logic                           older_valid;
+  err_e                           older_err;
+  job_class_e                     older_cls;
+  err_e                           iss_err_q;
+
+  assign head_valid   = head_q ? valid_q[1] : valid_q[0];
+  assign head_ended   = head_q ? ended_q[1] : ended_q[0];
+  assign head_stopped = head_q ? stopped_q[1] : stopped_q[0];
+  assign head_err     = head_q ? err_q[1] : err_q[0];
+  assign head_next    = head_q ? next_q[1] : next_q[0];
+  assign head_open    = head_q ? open_q[1] : open_q[0];
+  assign head_bresp   = head_q ? bresp_q[1] : bresp_q[0];
+  assign older_valid  = iss_q ? valid_q[0] : valid_q[1];
+  assign older_err    = iss_q ? err_q[0] : err_q[1];
+  assign older_cls    = iss_q ? rec_cls_q[0] : rec_cls_q[1];
+  assign iss_err_q    = iss_q ? err_q[1] : err_q[0];
+
   // STOP
   // The class level is sampled a cycle late. An op of the same class held
   // ahead of the issuing op that has failed stops it like a stop.
   logic [1:0] stop_q;
   logic       kill_q;
-  logic       older;
-
-  assign older = !iss_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,7 +195,7 @@ module snr_dma_op
       stop_q <= cp_stop;
       if (op_accept) begin
         kill_q <= 1'b0;
-      end else if (valid_q[older] && err_q[older] != ERR_NONE && rec_cls_q[older] == cls_q &&
+      end else if (older_valid && older_err != ERR_NONE && older_cls == cls_q &&
                    state_q != S_IDLE) begin
         kill_q <= 1'b1;
       end
@@ -198,7 +221,7 @@ module snr_dma_op
   end
 
   assign settled = !STORE || wr_state.settled;
-  assign halted  = (err_q[iss_q] != ERR_NONE);
+  assign halted  = (iss_err_q != ERR_NONE);
 
   always_comb begin
     iss_end     = 1'b0;
@@ -229,30 +252,27 @@ module snr_dma_op
 
   // ANSWER
   logic        answer;
-  logic        head;
   logic        drained;
   rsp_status_e answer_status;
   logic        rsp_valid_q;
   unit_rsp_t   rsp_q;
 
-  assign head = head_q;
-
   always_comb begin
     answer_status = RSP_DONE;
-    if (err_q[head] != ERR_NONE) begin
+    if (head_err != ERR_NONE) begin
       answer_status = RSP_ERROR;
-    end else if (stopped_q[head]) begin
+    end else if (head_stopped) begin
       answer_status = RSP_STOPPED;
     end
   end
 
   if (STORE) begin : g_store_drained
-    assign drained = (open_q[head] == '0) && ((answer_status != RSP_DONE) || (bresp_q[head] == '0));
+    assign drained = (head_open == '0) && ((answer_status != RSP_DONE) || (head_bresp == '0));
   end else begin : g_load_drained
-    assign drained = (open_q[head] == '0) && !line_busy[head];
+    assign drained = (head_open == '0) && !line_busy[head_q];
   end
 
-  assign answer = valid_q[head] && ended_q[head] && drained;
+  assign answer = head_valid && head_ended && drained;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,9 +283,9 @@ module snr_dma_op
       if (answer) begin
         rsp_q        <= '0;
         rsp_q.status <= answer_status;
-        rsp_q.err    <= err_q[head];
+        rsp_q.err    <= head_err;
         if (answer_status == RSP_STOPPED) begin
-          rsp_q.next <= next_q[head];
+          rsp_q.next <= head_next;
         end
       end
     end
@@ -363,7 +383,7 @@ module snr_dma_op
   logic [BURST_COUNT_W-1:0] left_behind;
 
   assign left_behind = (STORE && answer) ?
-      bresp_q[head] - BURST_COUNT_W'(resp_live && resp_tag == head) : '0;
+      head_bresp - BURST_COUNT_W'(resp_live && resp_tag == head_q) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
