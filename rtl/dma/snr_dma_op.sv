@@ -167,7 +167,7 @@ module snr_dma_op
   logic                           older_valid;
   err_e                           older_err;
   job_class_e                     older_cls;
-  err_e                           iss_err_q;
+  err_e                           issuing_err;
 
   assign head_valid   = head_q ? valid_q[1] : valid_q[0];
   assign head_ended   = head_q ? ended_q[1] : ended_q[0];
@@ -179,7 +179,7 @@ module snr_dma_op
   assign older_valid  = iss_q ? valid_q[0] : valid_q[1];
   assign older_err    = iss_q ? err_q[0] : err_q[1];
   assign older_cls    = iss_q ? rec_cls_q[0] : rec_cls_q[1];
-  assign iss_err_q    = iss_q ? err_q[1] : err_q[0];
+  assign issuing_err  = iss_q ? err_q[1] : err_q[0];
 
   // STOP
   // The class level is sampled a cycle late. An op of the same class held
@@ -221,7 +221,7 @@ module snr_dma_op
   end
 
   assign settled = !STORE || wr_state.settled;
-  assign halted  = (iss_err_q != ERR_NONE);
+  assign halted  = (issuing_err != ERR_NONE);
 
   always_comb begin
     iss_end     = 1'b0;
