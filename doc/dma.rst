@@ -438,55 +438,53 @@ pass while 16 bursts are open.
 Throughput
 ----------
 
-The figures below were measured at the top level before the DMA was split
-into two engines, and ``make perf`` has not been run since. The short-op
-and load-and-store rows there are the ones the split changes.
-
 ``make perf`` runs the DMA alone in the whole block (``perf_dma_load``,
 ``perf_dma_store``, ``perf_dma_both`` and ``perf_dma_beside_gemm``). The
 memory model takes every address and W beat at once and returns read data
 or the B response exactly 50 or 200 cycles after the address or the last W
 beat. Each op moves 128 KiB in the large build and 64 KiB in the small one,
-except in the short-op case of 16 ops of 4 KiB.
-The 2-D moves leave a gap of one row between memory rows. A figure is the
-payload over the cycles in which the DMA holds an op (at the time the
-DMA's own busy signal, now the ``BUSY`` counters of unit 0), so the few cycles that the command processor takes between two
-ops are not counted. The bound is what 16 bursts of the case's size carry
-over the latency, at most 16 bytes a cycle.
+except in the short-op case of 16 ops of 4 KiB. The 2-D moves leave a gap
+of one row between memory rows. A figure is the payload over the
+``BUSY`` cycles of the engine, so the few cycles that the command
+processor takes between two ops are not counted. The bound is what 16
+bursts of the case's size carry over the latency, at most 16 bytes a
+cycle.
 
-=================  =======  ===========  ===========  ===========  ===========
-case               latency  load         store        load and     16-burst
-                                                      store        bound
-=================  =======  ===========  ===========  ===========  ===========
-contiguous         50       15.76        15.74        15.75        16.00
-rows of 64 B       50       15.76        15.74        15.75        16.00
-rows of 256 B      50       15.76        15.74        15.75        16.00
-rows of 4 KB       50       15.76        15.74        15.75        16.00
-16 ops of 4 KB     50       12.84        12.64        12.74        16.00
-contiguous         200      15.21        15.19        15.20        16.00
-rows of 64 B       200      4.94         4.81 / 4.92  4.87 / 4.93  5.12
-rows of 256 B      200      15.21        15.19        15.20        16.00
-rows of 4 KB       200      15.21        15.19        15.20        16.00
-16 ops of 4 KB     200      8.73         8.64         8.69         16.00
-beside a GEMM      50       --           --           15.75        16.00
-beside a GEMM      200      --           --           15.20        16.00
-=================  =======  ===========  ===========  ===========  ===========
+``make perf`` itself was not run, because it builds the large testbench.
+The two-engine figures come from ``perf_dma_load`` and ``perf_dma_store``
+run one by one on the small-build testbench (``snr_tb --test
+perf_dma_load``), and the single-engine figures from the same tests on the
+design before the split. The DMA, its scratchpad ports and the scratchpad
+latency are the same in both builds.
 
-Figures are bytes a cycle. Where two are given they are before and after
-the store queue, and elsewhere both were the same. "Load and store" is a
-load and then an independent store in one job with no wait between them,
-and "beside a GEMM" is such a pair issued after a GEMM of size 8 x
-``ARRAY`` in each dimension that runs under them.
+=================  =======  =============  =============  ===========
+case               latency  load           store          16-burst
+                                                          bound
+=================  =======  =============  =============  ===========
+contiguous         50       15.75          15.73          16.00
+rows of 64 B       50       15.75          15.73          16.00
+rows of 256 B      50       15.75          15.73          16.00
+rows of 4 KB       50       15.75          15.73          16.00
+16 ops of 4 KB     50       15.75 (12.84)  15.73 (12.64)  16.00
+contiguous         200      15.20          15.18          16.00
+rows of 64 B       200      4.94           4.92           5.12
+rows of 256 B      200      15.20          15.18          16.00
+rows of 4 KB       200      15.20          15.18          16.00
+16 ops of 4 KB     200      15.20 (8.73)   15.18 (8.64)   16.00
+=================  =======  =============  =============  ===========
 
-``make perf`` itself was not run for this table. It builds the large
-testbench, and that compile did not finish within an hour on the shared
-machine. The figures come from the same tests run one by one on the
-small-build testbench (``snr_tb --test perf_dma_load`` and so on), which
-``make perf`` does not list, and the figures before the store queue from
-those tests on the commit before it. The DMA, its scratchpad ports
-and the scratchpad latency are the same in both builds. The GEMM beside
-the DMA is larger and reads four times as much per cycle in the large
-build, so only that case can differ there.
+Figures are bytes a cycle. Figures in parentheses are those of the single
+DMA, which took its next op only after it had answered, so a 4 KiB op lost
+one memory latency. Every other case gave the same figure within 0.02
+before the split.
+
+``perf_dma_both`` runs a load and an independent store in one job with no
+wait between them. It fails on the two engines (15.73 bytes a cycle at a
+latency of 50 against its bound of 28.8), because it divides the payload of
+both directions by the sum of the two engines' ``BUSY`` counters, which
+count the same cycles twice once the two run at once. The unit figures
+under "Timing" show both directions near 16 bytes a cycle at once.
+``perf_dma_beside_gemm`` was not run.
 
 What the figures show:
 
@@ -495,18 +493,8 @@ What the figures show:
   latency at its end.
 * Rows of 64 bytes at 200 cycles are bounded by the 16 bursts, 1 KiB per
   round trip. A burst never spans two rows.
-* Short ops lost one memory latency each, because the single DMA took its
-  next op only after it had answered, and a load answered after its last
-  line was written and a store after its last B response. A 4 KiB op at
-  200 cycles took about 470 cycles for 256 beats. The two engines remove
-  this loss (see "Timing").
-* A load and a store of one job did not overlap, for the same reason, so
-  the two together stayed at 16 bytes a cycle rather than 32.
-* The store queue raised stores of 64-byte rows at 200 cycles from 4.81 to
-  4.92 bytes a cycle. It matters most for rows of one or two beats, where
-  the unit testbench's 16-byte-row store went from 0.316 to 0.345 beats a
-  cycle.
-* A GEMM running under the DMA did not slow it in the small build.
+* Ops of 4 KiB now run at the rate of one long op, because the next op's
+  check and resolution pass under the bursts of the one before it.
 
 Assertions
 ----------
