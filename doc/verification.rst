@@ -983,9 +983,11 @@ none. On the wired two-engine RTL at seed 1, ``make -C dv/tb run`` on the
 small build first passed 59 of 60 tests and the self-check, with
 ``step_mini`` failing on the same hazard, a fault of the step program and
 not of the block. With the step program's wait bits set, the run passed
-all 60 tests and the self-check. Seeds 2 to 5 of ``rand_programs``, ``rand_aborts``, ``rand_faults``,
+all 60 tests and the self-check. On the latest tree, with the engine tests
+of ``test_engines.cpp`` registered, it passed all 67 and the self-check.
+Seeds 2 to 5 of ``rand_programs``, ``rand_aborts``, ``rand_faults``,
 ``rand_scenario`` and ``rand_commit`` passed 20 of 20, run one at a time
-with the testbench binary. ``make coverage`` was not run, and the large
+with the testbench binary, on both trees. ``make coverage`` was not run, and the large
 build's testbench was not built.
 
 Summed over those 25 random runs, the inference doorbells found the
