@@ -990,10 +990,10 @@ Seeds 2 to 5 of ``rand_programs``, ``rand_aborts``, ``rand_faults``,
 with the testbench binary, on both trees. ``make coverage`` was not run, and the large
 build's testbench was not built.
 
-Summed over those 25 random runs, the inference doorbells found the
-training load engine busy 119 times and the store engine 68 times, aborts
-of a running step found them busy 19 and 18 times, and 34,408 ops were free
-to overlap an earlier op of another unit. ``stats_counters`` compared both
+Summed over the 25 random runs on the first tree, the inference doorbells
+found the training load engine busy 119 times and the store engine 68
+times, aborts of a running step found them busy 19 and 18 times, and
+34,408 ops were free to overlap an earlier op of another unit. ``stats_counters`` compared both
 engines' busy counters of both classes exactly with the monitor, and the
 monitor saw a training load and a training store held in the same cycle.
 
