@@ -182,7 +182,7 @@ Test plan
        the status word and ``STEP_FLAGS``.
      - loss saturation
    * - ``vec_loss_flag_infer``
-     - known
+     - small
      - A step whose MSE saturates the loss, then an inference job. The
        inference status word must show the loss flag clear, and memory
        must match the model.
@@ -997,12 +997,11 @@ times, aborts of a running step found them busy 19 and 18 times, and
 engines' busy counters of both classes exactly with the monitor, and the
 monitor saw a training load and a training store held in the same cycle.
 
-The known-failure group holds ``vec_loss_flag_infer``. The reference model
-copies the training step's loss flag into the status word of every job,
+``vec_loss_flag_infer`` first failed against the reference model, which
+copied the training step's loss flag into the status word of every job,
 while the specification reports it for training jobs only and as 0 for
-inference jobs. The block writes 0, the test's own check of the flag
-passes, and the memory compare fails on the one status byte. The test
-moves to the small group once the model is fixed.
+inference jobs. The block wrote 0. The model was fixed and the test runs
+in the small group.
 
 Measured results
 ----------------

@@ -798,7 +798,7 @@ void Model::finish_job(Class cls, uint8_t outcome, uint8_t err, uint32_t op_inde
   sw.step_invalid = cls == CLS_TRAIN && step.step_invalid;
   sw.wr_err = step.wr_err[cls];
   sw.rd_err = step.rd_err[cls];
-  sw.loss_sat = step.loss_sat;
+  sw.loss_sat = cls == CLS_TRAIN && step.loss_sat;
   sw.err = err;
   sw.op_index = uint16_t(outcome == OUT_ERROR ? op_index : kNoOpIndex);
   uint32_t word = sw.pack();

@@ -225,7 +225,7 @@ SNR_TEST(vec_loss_saturates, kGroupSmall, 2000000) {
 
 // The loss flag belongs to the training job, so an inference job that ends
 // after a step with a saturated loss shows it clear in its status word.
-SNR_TEST(vec_loss_flag_infer, kGroupKnown, 2000000) {
+SNR_TEST(vec_loss_flag_infer, kGroupSmall | kGroupLarge, 2000000) {
   const Layout layout = common_setup(h);
   VecJob step(h, layout, SNR_CLASS_TRAIN);
   const unsigned rows = 2, cols = 8;
