@@ -41,6 +41,9 @@ package snr_cp_tb_pkg;
   int unsigned b_lat_max = 40;
   int unsigned stop_early_pct = 30;  // stopped before the first work unit
   bit dma_early_done = 1'b0;  // answer stores before their write responses
+  int unsigned rd_lat_min = 0;  // load burst to its data written
+  int unsigned rd_lat_max = 23;
+  int unsigned resolve_cycles = 1;  // engine op check and resolution before its first burst
   longint unsigned ctl_fail_addr[$];
   bit ctl_fail_status = 1'b0;  // every status write answers with an error
   bit ctl_rd_err_set[2];  // a control read failed: the DMA sets the class flag
@@ -216,6 +219,18 @@ package snr_cp_tb_pkg;
   int unsigned exp_win_limit[2];
   int unsigned reissues = 0;
   int unsigned stops = 0;
+  int unsigned stops_cls[2];
+
+  // Reissued ops as presented, and the handshake of the last one per unit.
+  typedef struct {
+    int unsigned     unit;
+    int unsigned     tag;
+    int unsigned     start;
+    longint unsigned cycle;
+  } reissue_t;
+
+  reissue_t reissue_log[$];
+  longint unsigned reissue_accept_cycle[NUM_UNITS];
 
   // A class has written its status word: its stopped ops were dropped.
   function automatic void drop_stopped(input int unsigned cls);
@@ -241,6 +256,9 @@ package snr_cp_tb_pkg;
     discard_cycles.delete();
     pin_cycles.delete();
     ctl_fail_addr.delete();
+    reissue_log.delete();
+    stops_cls[0] = 0;
+    stops_cls[1] = 0;
     for (int c = 0; c < 2; c++) begin
       wu_exec[c] = 0;
       for (int u = 0; u < NUM_UNITS; u++) begin

@@ -1116,10 +1116,332 @@ task automatic t_random(input int unsigned rounds);
   $display("  %0d aborted rounds, %0d stops, %0d reissues", aborts, stops, reissues);
 endtask
 
+// TWO RECORDS ON ONE ENGINE
+// The second load is taken behind the first once it stops, sees the stop
+// before its first work unit, and both are recorded and sent again in order.
+task automatic t_two_records();
+  prog_t tp;
+  prog_t ip;
+  longint unsigned taddr;
+  longint unsigned iaddr;
+  logic [31:0] st;
+  issue_t exp_train[$];
+  int unsigned exp_train_wu;
+  reissue_t sent[$];
+  bit both_seen = 0;
+  $display("TEST two stopped ops recorded on one engine");
+  reset_dut();
+  standard_setup();
+  unit_ready_pct = 100;
+  stop_early_pct = 100;
+  tp.push_back(op_dma(8'h0, 0, 40, 30));
+  tp.push_back(op_dma(8'h0, 1, 12, 30));
+  tp.push_back(op_unit(OPC_GEMM, 8'b10001, 2, 2, 20));
+  tp.push_back(op_plain(OPC_COMMIT));
+  load_program(TRAIN_PROG, tp);
+  walk_program(0, TRAIN_PROG, 0, 0, TWIN_BASE, TWIN_LIMIT);
+  exp_train = exp_issues;
+  exp_train_wu = exp_wu_total;
+  ip.push_back(op_unit(OPC_VEC, 8'h0, 10, 4, 50));
+  ip.push_back(op_plain(OPC_END));
+  load_program(INFER_PROG, ip);
+  walk_program(1, INFER_PROG, 0, 0, IWIN_BASE, IWIN_LIMIT);
+  post_job(0, desc_line(TRAIN_PROG), taddr);
+  wait_cycles(300);
+  post_job(1, desc_line(INFER_PROG), iaddr);
+  for (int i = 0; i < 2000; i++) begin
+    if (u_dut.seq_slot_records[UNIT_LD] == 2'd2) both_seen = 1;
+    if (both_seen) break;
+    @(negedge clk);
+  end
+  if (!both_seen) fail("the load engine never held two records");
+  wait_status(1, iaddr, st);
+  check_status("inference beside two records", st, ST_DONE);
+  check_issues(1, "inference beside two records");
+  wait_status(0, taddr, st);
+  check_status("training with two records", st, ST_COMMITTED);
+  exp_issues   = exp_train;
+  exp_wu_total = exp_train_wu;
+  check_issues(0, "training with two records");
+  foreach (reissue_log[i]) if (reissue_log[i].unit == UNIT_LD) sent.push_back(reissue_log[i]);
+  if (sent.size() != 2) begin
+    fail($sformatf("%0d load ops sent again, expected 2", sent.size()));
+  end else begin
+    if ((sent[0].tag != 0) || (sent[1].tag != 1)) fail("records sent again out of order");
+    if (sent[0].start == 0) fail("first load resumed at 0");
+    if (sent[1].start != 0)
+      fail($sformatf("second load resumed at %0d, expected 0", sent[1].start));
+  end
+endtask
+
+// INFERENCE BEHIND A FULLY ISSUED TRAINING OP
+// The training op waits 2,500 cycles for its responses, the inference op of
+// the same engine is taken behind it and runs without a stop.
+task automatic held_case(input string what, input bit store);
+  prog_t tp;
+  prog_t ip;
+  longint unsigned taddr;
+  longint unsigned iaddr;
+  longint unsigned bell;
+  logic [31:0] st;
+  issue_t exp_train[$];
+  int unsigned exp_train_wu;
+  int unsigned s0;
+  unit_e engine = store ? UNIT_ST : UNIT_LD;
+  reset_dut();
+  standard_setup();
+  unit_ready_pct = 100;
+  stop_early_pct = 0;
+  b_lat_min = 2500;
+  b_lat_max = 2500;
+  if (!store) begin
+    rd_lat_min = 2500;
+    rd_lat_max = 2500;
+  end
+  tp.push_back(op_dma(8'h0, 0, 4, 16, store, 8'(store), 3));
+  tp.push_back(op_plain(OPC_COMMIT));
+  load_program(TRAIN_PROG, tp);
+  walk_program(0, TRAIN_PROG, 0, 0, TWIN_BASE, TWIN_LIMIT);
+  exp_train = exp_issues;
+  exp_train_wu = exp_wu_total;
+  ip.push_back(op_dma(8'h0, 10, 3, 16, store, 8'(store), 7));
+  ip.push_back(op_plain(OPC_END));
+  load_program(INFER_PROG, ip);
+  walk_program(1, INFER_PROG, 0, 0, IWIN_BASE, IWIN_LIMIT);
+  post_job(0, desc_line(TRAIN_PROG), taddr);
+  while (wu_exec[0] < 4) @(negedge clk);
+  wait_cycles(2);
+  if (u_dut.seq_slot_held[engine] != 2'd1) fail($sformatf("%s: training op not held", what));
+  s0 = stops;
+  first_infer_dma_cycle = 0;
+  post_job(1, desc_line(INFER_PROG), iaddr);
+  bell = bvalid_rise_cycle - 1;
+  while (first_infer_dma_cycle == 0) @(negedge clk);
+  wait_cycles(1);
+  if (u_dut.seq_slot_held[engine] != 2'd2) begin
+    fail($sformatf("%s: inference op not taken behind the training op", what));
+  end
+  $display("  %s: inference op taken %0d cycles after the doorbell", what,
+           first_infer_dma_cycle - bell);
+  if (first_infer_dma_cycle - bell >= 5000) fail($sformatf("%s: inference op taken late", what));
+  wait_status(1, iaddr, st, 20000);
+  check_status({what, ": inference"}, st, ST_DONE);
+  check_issues(1, {what, ": inference"});
+  if (stops != s0) fail($sformatf("%s: %0d ops stopped", what, stops - s0));
+  wait_status(0, taddr, st, 20000);
+  check_status({what, ": training"}, st, ST_COMMITTED);
+  exp_issues   = exp_train;
+  exp_wu_total = exp_train_wu;
+  check_issues(0, {what, ": training"});
+endtask
+
+task automatic t_held_train();
+  $display("TEST inference op behind a fully issued training op");
+  held_case("store", 1);
+  held_case("load", 0);
+endtask
+
+// RESUME WHILE A TRAINING OP IS HELD
+// The stopped second store can only answer after the first one's write
+// responses, which come after the hold has ended. It is still recorded,
+// sent again, and the third store follows it.
+task automatic t_resume_held();
+  prog_t tp;
+  prog_t ip;
+  longint unsigned taddr;
+  longint unsigned iaddr;
+  logic [31:0] st;
+  issue_t got[$];
+  longint unsigned third_cycle = 0;
+  longint unsigned resend_cycle = 0;
+  $display("TEST resume while a training op is held");
+  reset_dut();
+  standard_setup();
+  unit_ready_pct = 100;
+  stop_early_pct = 0;
+  b_lat_min = 2500;
+  b_lat_max = 2500;
+  tp.push_back(op_dma(8'h0, 0, 2, 16, 1, 8'h1, 3));
+  tp.push_back(op_dma(8'h0, 1, 30, 30, 1, 8'h1, 3));
+  tp.push_back(op_dma(8'h0, 2, 2, 16, 1, 8'h1, 3));
+  tp.push_back(op_plain(OPC_COMMIT));
+  load_program(TRAIN_PROG, tp);
+  walk_program(0, TRAIN_PROG, 0, 0, TWIN_BASE, TWIN_LIMIT);
+  ip.push_back(op_unit(OPC_VEC, 8'h0, 10, 2, 20));
+  ip.push_back(op_plain(OPC_END));
+  post_job(0, desc_line(TRAIN_PROG), taddr);
+  while (wu_exec[0] < 4) @(negedge clk);
+  load_program(INFER_PROG, ip);
+  post_job(1, desc_line(INFER_PROG), iaddr);
+  wait_status(1, iaddr, st, 5000);
+  check_status("short inference", st, ST_DONE);
+  wait_cycles(10);
+  if (u_dut.seq_slot_held[UNIT_ST] != 2'd2) fail("the hold ended with fewer than two stores held");
+  if (u_dut.seq_class_stop[CLS_TRAIN]) fail("training stop still high after the hold");
+  wait_status(0, taddr, st, 20000);
+  check_status("training resumed behind a held op", st, ST_COMMITTED);
+  got = issue_log_train;
+  foreach (got[i]) if (got[i].tag == 2) third_cycle = got[i].cycle;
+  foreach (reissue_log[i]) if (reissue_log[i].tag == 1) resend_cycle = reissue_log[i].cycle;
+  if (resend_cycle == 0) fail("stopped store not sent again");
+  if (third_cycle <= resend_cycle) fail("third store presented before the recorded one");
+  check_issues(0, "training resumed behind a held op");
+endtask
+
+// DOORBELL DURING A REISSUED OP'S RESOLUTION
+// The reissued load spends resolve_cycles between its handshake and its
+// first work unit. A second doorbell is placed at each cycle around that
+// window, and the op must resume from the index it stopped at.
+task automatic bell_window_run(input int offset, input int unsigned window,
+                               output longint unsigned accept_at, output longint unsigned bell_at,
+                               output longint unsigned post_delay, output bit at_start);
+  prog_t tp;
+  prog_t ip;
+  longint unsigned taddr;
+  longint unsigned iaddr;
+  longint unsigned iaddr2;
+  longint unsigned bell0;
+  longint unsigned call;
+  logic [31:0] st;
+  int unsigned starts[$];
+  reset_dut();
+  standard_setup();
+  unit_ready_pct = 100;
+  spad_ready_pct = 100;
+  ctl_ready_pct = 100;
+  ctl_lat_min = 20;
+  ctl_lat_max = 20;
+  b_lat_min = 10;
+  b_lat_max = 10;
+  rd_lat_min = 8;
+  rd_lat_max = 8;
+  stop_early_pct = 100;
+  resolve_cycles = window;
+  tp.push_back(op_dma(8'h0, 0, 30, 20));
+  tp.push_back(op_plain(OPC_COMMIT));
+  load_program(TRAIN_PROG, tp);
+  walk_program(0, TRAIN_PROG, 0, 0, TWIN_BASE, TWIN_LIMIT);
+  ip.push_back(op_unit(OPC_VEC, 8'h0, 10, 2, 20));
+  ip.push_back(op_plain(OPC_END));
+  load_program(INFER_PROG, ip);
+  post_job(0, desc_line(TRAIN_PROG), taddr);
+  bell0 = bvalid_rise_cycle - 1;
+  wait_cycles(200);
+  call = cycle;
+  post_job(1, desc_line(INFER_PROG), iaddr);
+  post_delay = bvalid_rise_cycle - 1 - call;
+  if (offset >= 0) begin
+    fork
+      begin
+        while (cycle < bell0 + longint'(offset)) @(negedge clk);
+        post_job(1, desc_line(INFER_PROG), iaddr2);
+        bell_at = bvalid_rise_cycle - 1 - bell0;
+        wait_status(1, iaddr2, st, 20000);
+        check_status("second inference", st, ST_DONE);
+      end
+      begin
+        wait_status(1, iaddr, st, 20000);
+        check_status("first inference", st, ST_DONE);
+      end
+    join
+  end else begin
+    wait_status(1, iaddr, st, 20000);
+    check_status("first inference", st, ST_DONE);
+  end
+  wait_status(0, taddr, st, 40000);
+  check_status("training with a doorbell in the resolution window", st, ST_COMMITTED);
+  check_issues(0, "training with a doorbell in the resolution window");
+  foreach (reissue_log[i]) starts.push_back(reissue_log[i].start);
+  for (int i = 1; i < starts.size(); i++) begin
+    if (starts[i] < starts[i-1])
+      fail($sformatf("resumed at %0d after %0d", starts[i], starts[i-1]));
+  end
+  at_start = (starts.size() == 2) && (starts[1] == starts[0]);
+  if (starts.size() == 0) fail("the load was never stopped");
+  else accept_at = reissue_log[0].cycle - bell0;
+  issue_log_infer.delete();
+  wu_exec[1] = 0;
+endtask
+
+task automatic t_bell_window();
+  localparam int unsigned WINDOW = 12;
+  longint unsigned accept_at;
+  longint unsigned bell_at;
+  longint unsigned delay;
+  longint unsigned unused;
+  bit at_start;
+  int unsigned stopped_at_start = 0;
+  bit hit[int];
+  $display("TEST doorbell in each cycle of a reissued op's resolution");
+  bell_window_run(-1, WINDOW, accept_at, unused, delay, at_start);
+  for (int o = -3; o <= int'(WINDOW) + 3; o++) begin
+    automatic int target = int'(accept_at) + o - int'(delay);
+    bell_window_run(target, WINDOW, unused, bell_at, delay, at_start);
+    hit[int'(bell_at)-int'(accept_at)] = 1;
+    if (at_start) stopped_at_start++;
+  end
+  for (int o = 0; o < int'(WINDOW); o++) begin
+    if (!hit.exists(o)) fail($sformatf("no doorbell %0d cycles after the reissue", o));
+  end
+  if (stopped_at_start == 0) fail("no reissued op was stopped before its first work unit");
+  $display(
+      "  reissue presented %0d cycles after the training doorbell, %0d of %0d runs stopped it at its start",
+      accept_at, stopped_at_start, WINDOW + 7);
+endtask
+
+// ABORT DURING INFERENCE WITH TRAINING OPS HELD
+task automatic t_abort_held();
+  prog_t tp;
+  prog_t ip;
+  longint unsigned taddr;
+  longint unsigned iaddr;
+  logic [31:0] st;
+  int unsigned r0;
+  bit recorded = 0;
+  $display("TEST abort of training during inference with training ops held");
+  reset_dut();
+  standard_setup();
+  unit_ready_pct = 100;
+  stop_early_pct = 0;
+  b_lat_min = 2500;
+  b_lat_max = 2500;
+  tp.push_back(op_dma(8'h0, 0, 2, 16, 1, 8'h1, 3));
+  tp.push_back(op_dma(8'h0, 1, 40, 30));
+  tp.push_back(op_plain(OPC_COMMIT));
+  load_program(TRAIN_PROG, tp);
+  ip.push_back(op_unit(OPC_VEC, 8'h0, 10, 10, 100));
+  ip.push_back(op_dma(8'h0, 11, 2, 16));
+  ip.push_back(op_plain(OPC_END));
+  load_program(INFER_PROG, ip);
+  walk_program(1, INFER_PROG, 0, 0, IWIN_BASE, IWIN_LIMIT);
+  post_job(0, desc_line(TRAIN_PROG), taddr);
+  while (wu_exec[0] < 4) @(negedge clk);
+  r0 = reissues;
+  post_job(1, desc_line(INFER_PROG), iaddr);
+  for (int i = 0; i < 2000; i++) begin
+    if (u_dut.seq_slot_records[UNIT_LD] == 2'd1) recorded = 1;
+    if (recorded) break;
+    @(negedge clk);
+  end
+  if (!recorded) fail("training load not recorded");
+  if (u_dut.seq_slot_held[UNIT_ST] != 2'd1) fail("training store not held at the abort");
+  axil_write(REG_ABORT, 1);
+  wait_status(0, taddr, st, 20000);
+  check_status("abort with training ops held", st, ST_ABORTED);
+  if (u_dut.seq_slot_records[UNIT_LD] != '0) fail("records kept after the abort");
+  wait_status(1, iaddr, st, 20000);
+  check_status("inference beside the abort", st, ST_DONE);
+  check_issues(1, "inference beside the abort");
+  if (stops_cls[1] != 0) fail("an inference op was stopped");
+  wait_cycles(50);
+  if (reissues != r0) fail("aborted training op was sent again");
+  if (tt_committed[3] !== 1'b0) fail("aborted step committed");
+endtask
+
 // SEQUENCE
 // Each test runs in its own process, which keeps every generated
 // coroutine small enough to compile quickly.
-localparam int unsigned NUM_TESTS = 14;
+localparam int unsigned NUM_TESTS = 19;
 localparam string TEST_NAMES[NUM_TESTS] = '{
     "registers",
     "train_commit",
@@ -1134,7 +1456,12 @@ localparam string TEST_NAMES[NUM_TESTS] = '{
     "busy_rules",
     "ring_wrap",
     "reset",
-    "random"
+    "random",
+    "two_records",
+    "held_train",
+    "resume_held",
+    "bell_window",
+    "abort_held"
 };
 bit [NUM_TESTS-1:0] test_start = '0;
 bit [NUM_TESTS-1:0] test_done = '0;
@@ -1209,6 +1536,31 @@ initial begin
   wait (test_start[13]);
   t_random(rounds);
   test_done[13] = 1'b1;
+end
+initial begin
+  wait (test_start[14]);
+  t_two_records();
+  test_done[14] = 1'b1;
+end
+initial begin
+  wait (test_start[15]);
+  t_held_train();
+  test_done[15] = 1'b1;
+end
+initial begin
+  wait (test_start[16]);
+  t_resume_held();
+  test_done[16] = 1'b1;
+end
+initial begin
+  wait (test_start[17]);
+  t_bell_window();
+  test_done[17] = 1'b1;
+end
+initial begin
+  wait (test_start[18]);
+  t_abort_held();
+  test_done[18] = 1'b1;
 end
 
 initial begin

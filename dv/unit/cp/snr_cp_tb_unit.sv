@@ -167,6 +167,7 @@ module snr_cp_tb_unit
         end else begin
           stopped_ops[rsp_cls][UNIT]++;
           stops++;
+          stops_cls[rsp_cls]++;
         end
       end
 
@@ -241,6 +242,8 @@ module snr_cp_tb_unit
           if (stopped_ops[0][UNIT] == 0) fail($sformatf("unit %0d: reissue without a stop", UNIT));
           else stopped_ops[0][UNIT]--;
           reissues++;
+          reissue_log.push_back('{unit: UNIT, tag: get(op.op, TB_TAG, 2), start: op.start,
+                                cycle: cycle});
         end
         if ((32'(op.win_base) != exp_win_base[op.cls]) ||
             (32'(op.win_limit) != exp_win_limit[op.cls])) begin
@@ -293,8 +296,12 @@ module snr_cp_tb_unit
             if (recs[token].tag != get(line, TB_TAG, 2)) fail("resumed op is another op");
           end
           wu = op.start;
+          reissue_accept_cycle[UNIT] = cycle;
         end
         phase = PH_START;
+        timer = ENGINE ? resolve_cycles : 1;
+      end else if ((phase == PH_START) && (timer > 1)) begin
+        timer--;
       end else if (phase == PH_START) begin
         // An op stopped before its first work unit answers at its own start.
         if (stop_seen() && chance(stop_early_pct)) begin
@@ -333,7 +340,7 @@ module snr_cp_tb_unit
             end else if (UNIT == UNIT_LD) begin
               burst_t b;
               b.cls = cls;
-              b.due = cycle + rand_below(24);
+              b.due = cycle + rd_lat_min + rand_below(rd_lat_max - rd_lat_min + 1);
               b.err = 0;
               b.serial = serial;
               if ((reads.size() != 0) && (reads[$].due > b.due)) b.due = reads[$].due;
