@@ -148,12 +148,16 @@ module snr_cp_dma_slot
     end
   end
 
-  // A new record is the younger one when the other buffer already holds one.
+  // A new record is the younger one when the other buffer keeps a record.
+  // A record made in the cycle in which the other one is sent again is left
+  // alone, so it becomes the oldest.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_first_q <= 1'b0;
-    end else if (record && !is_rec[!held_q[0].buffer]) begin
+    end else if (record && (!is_rec[!held_q[0].buffer] || reissue)) begin
       rec_first_q <= held_q[0].buffer;
+    end else if (reissue) begin
+      rec_first_q <= !rec_buffer;
     end
   end
 
