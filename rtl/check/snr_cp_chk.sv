@@ -22,6 +22,7 @@ module snr_cp_chk
     input logic               irq,
 
     // UNIT OP PORTS
+    input logic        [          1:0]               seq_head_pop,
     input logic        [NUM_UNITS-1:0]               seq_op_valid,
     input logic        [NUM_UNITS-1:0]               unit_op_ready,
     input unit_op_t                                  seq_op          [NUM_UNITS],
@@ -403,6 +404,10 @@ module snr_cp_chk
   assert property (!(job_issue_en[CLS_TRAIN] && job_issue_en[CLS_INFER]));
   a_train_held :
   assert property (job_issue_en[CLS_TRAIN] |-> !infer_hold);
+  a_one_pop :
+  assert property (!(seq_head_pop[CLS_TRAIN] && seq_head_pop[CLS_INFER]));
+  a_records_first :
+  assert property (seq_head_pop[CLS_TRAIN] |-> (seq_slot_parked == '0) && !infer_hold);
 
   // COMMIT AND PIN
   // Inference never starts during a commit drain or flip, so a pin sees all
@@ -486,6 +491,7 @@ bind snr_cp snr_cp_chk u_snr_cp_chk (
     .s_axil_rdata        (s_axil_rdata),
     .s_axil_rresp        (s_axil_rresp),
     .irq                 (irq),
+    .seq_head_pop        (seq_head_pop),
     .seq_op_valid        (seq_op_valid),
     .unit_op_ready       (unit_op_ready),
     .seq_op              (seq_op),
