@@ -162,38 +162,54 @@ module snr_cp_chk
     assert property (seq_op_valid[u] && !valid_q && (op.cls == CLS_TRAIN) |-> train_en_q);
 
     if (IS_ENGINE) begin : g_engine
-      // Shadow of the ops the engine holds and of the recorded training ops.
+      // Shadow of the ops the engine holds, in answer order, and of its
+      // live training ops, in program order.
+      localparam logic [1:0] T_FREE = 2'd0;
+      localparam logic [1:0] T_PEND = 2'd1;
+      localparam logic [1:0] T_HELD = 2'd2;
+      localparam logic [1:0] T_REC = 2'd3;
+
       job_class_e       held_cls_q    [2];
       logic             held_exposed_q[2];
-      unit_op_t         held_op_q     [2];
+      logic             held_slot_q   [2];
       logic       [1:0] held_count_q;
-      unit_op_t         rec_op_q      [2];
-      logic       [1:0] rec_count_q;
+      logic       [1:0] train_state_q [2];
+      unit_op_t         train_op_q    [2];
+      logic             older_q;
+      logic             pend_slot_q;
+      logic       [1:0] rec_count;
       logic       [1:0] rec_live;
       logic       [1:0] failed_q;
       logic             accept;
       logic             answer;
       logic             record;
       logic             resend;
+      logic             new_train;
+      logic             resend_slot;
+      logic             free_slot;
+      logic             has_free;
+      logic             take_slot;
       logic       [1:0] held_train;
       logic       [1:0] held_infer;
-      unit_op_t         saved;
 
       assign accept = seq_op_valid[u] && unit_op_ready[u];
       assign answer = unit_rsp_valid[u];
       assign record = answer && (held_cls_q[0] == CLS_TRAIN) && (rsp_status == RSP_STOPPED) &&
           (job_state[CLS_TRAIN] != JOB_STOP);
-      assign resend = seq_op_valid[u] && !valid_q && (op.cls == CLS_TRAIN) && (rec_count_q != '0);
+      assign rec_count = 2'(train_state_q[0] == T_REC) + 2'(train_state_q[1] == T_REC);
+      assign resend = seq_op_valid[u] && !valid_q && (op.cls == CLS_TRAIN) && (rec_count != '0);
+      assign new_train = seq_op_valid[u] && !valid_q && (op.cls == CLS_TRAIN) && (rec_count == '0);
+      assign resend_slot = (rec_count == 2'd2) ? older_q : (train_state_q[0] != T_REC);
+      assign free_slot = (train_state_q[0] != T_FREE);
+      assign has_free = (train_state_q[0] == T_FREE) || (train_state_q[1] == T_FREE);
+      assign take_slot = new_train ? free_slot : resend ? resend_slot : pend_slot_q;
 
       // A record leaves the design in the cycle before it is presented.
-      assign rec_live = rec_count_q - 2'(resend);
+      assign rec_live = rec_count - 2'(resend);
 
       always_comb begin
-        saved       = held_op_q[0];
-        saved.start = unit_rsp[u].next;
-        saved.ctx   = unit_rsp[u].ctx;
-        held_train  = '0;
-        held_infer  = '0;
+        held_train = '0;
+        held_infer = '0;
         for (int i = 0; i < 2; i++) begin
           if (2'(i) < held_count_q) begin
             if (held_cls_q[i] == CLS_TRAIN) begin
@@ -209,10 +225,12 @@ module snr_cp_chk
         if (!rst_n) begin
           held_cls_q     <= '{default: CLS_TRAIN};
           held_exposed_q <= '{default: 1'b0};
-          held_op_q      <= '{default: unit_op_t'('0)};
+          held_slot_q    <= '{default: 1'b0};
           held_count_q   <= '0;
-          rec_op_q       <= '{default: unit_op_t'('0)};
-          rec_count_q    <= '0;
+          train_state_q  <= '{default: T_FREE};
+          train_op_q     <= '{default: unit_op_t'('0)};
+          older_q        <= 1'b0;
+          pend_slot_q    <= 1'b0;
           failed_q       <= '0;
         end else begin
           held_count_q <= held_count_q + 2'(accept) - 2'(answer);
@@ -221,13 +239,39 @@ module snr_cp_chk
           end
           if (answer) begin
             held_cls_q[0]     <= held_cls_q[1];
-            held_op_q[0]      <= held_op_q[1];
+            held_slot_q[0]    <= held_slot_q[1];
             held_exposed_q[0] <= held_exposed_q[1] || seq_class_stop[held_cls_q[1]];
           end
           if (accept) begin
             held_cls_q[answer?0 : int'(held_count_q[0])]     <= op.cls;
-            held_op_q[answer?0 : int'(held_count_q[0])]      <= op;
+            held_slot_q[answer?0 : int'(held_count_q[0])]    <= take_slot;
             held_exposed_q[answer?0 : int'(held_count_q[0])] <= seq_class_stop[op.cls];
+          end
+
+          // Live training ops: a new one is younger than the other, a
+          // reissued one keeps its age.
+          if (new_train) begin
+            train_op_q[free_slot] <= op;
+            older_q <= (train_state_q[!free_slot] == T_FREE) ? free_slot : !free_slot;
+          end
+          if (new_train || resend) begin
+            pend_slot_q <= take_slot;
+            train_state_q[take_slot] <= T_PEND;
+          end
+          if (accept && (op.cls == CLS_TRAIN)) begin
+            train_state_q[take_slot] <= T_HELD;
+          end
+          if (answer && (held_cls_q[0] == CLS_TRAIN)) begin
+            train_state_q[held_slot_q[0]] <= record ? T_REC : T_FREE;
+            train_op_q[held_slot_q[0]].start <= unit_rsp[u].next;
+            train_op_q[held_slot_q[0]].ctx <= unit_rsp[u].ctx;
+          end
+          if (job_state[CLS_TRAIN] == JOB_STOP) begin
+            for (int i = 0; i < 2; i++) begin
+              if ((train_state_q[i] == T_REC) && !(resend && (resend_slot == 1'(i)))) begin
+                train_state_q[i] <= T_FREE;
+              end
+            end
           end
 
           // An op held behind a failed op of its class is stopped by the engine.
@@ -239,17 +283,6 @@ module snr_cp_chk
             end
           end
 
-          if (job_state[CLS_TRAIN] == JOB_STOP) begin
-            rec_count_q <= '0;
-          end else if (record) begin
-            rec_op_q[resend?0 : int'(rec_count_q[0])] <= saved;
-            rec_count_q <= rec_count_q + 2'd1 - 2'(resend);
-          end else if (resend) begin
-            rec_count_q <= rec_count_q - 2'd1;
-          end
-          if (resend) begin
-            rec_op_q[0] <= rec_op_q[1];
-          end
         end
       end
 
@@ -267,17 +300,14 @@ module snr_cp_chk
       assert property (seq_stop[u] == 1'b0);
 
       // RECORDS
-      a_records_two :
-      assert property (rec_count_q <= 2'd2);
+      a_records_room :
+      assert property (new_train |-> has_free);
       a_records_match :
       assert property (seq_slot_records[u] == rec_live);
       a_records_parked :
       assert property (seq_slot_parked[u] == (rec_live != '0));
       a_reissue_order :
-      assert property (resend |-> op == rec_op_q[0]);
-      a_records_room :
-      assert property ((32'(rec_live) + 32'(held_train) + 32'(seq_op_valid[u] &&
-                       (op.cls == CLS_TRAIN))) <= 2);
+      assert property (resend |-> op == train_op_q[resend_slot]);
 
       // SCOREBOARD
       a_sb_engine_train :

@@ -50,10 +50,10 @@ module snr_cp_dma_slot
   } held_t;
 
   // TRAINING OP BUFFERS
-  unit_op_t                    train_op_q    [2];
-  logic       [OP_INDEX_W-1:0] train_index_q [2];
-  buf_state_e                  buf_q         [2];
-  logic                        rec_first_q;
+  unit_op_t                    train_op_q                                            [2];
+  logic       [OP_INDEX_W-1:0] train_index_q                                         [2];
+  buf_state_e                  buf_q                                                 [2];
+  logic                        older_q;  // buffer of the earlier op in program order
   logic                        free_buffer;
   logic                        has_free;
   logic       [           1:0] is_rec;
@@ -67,7 +67,7 @@ module snr_cp_dma_slot
   logic       [OP_INDEX_W-1:0] pend_index_q;
 
   // HELD OPS, OLDEST FIRST
-  held_t                       held_q        [2];
+  held_t                       held_q                                                [2];
   logic       [           1:0] count_q;
   logic                        accept;
   logic                        answer;
@@ -84,7 +84,7 @@ module snr_cp_dma_slot
 
   assign free_buffer = (buf_q[0] == BUF_FREE) ? 1'b0 : 1'b1;
   assign has_free = (buf_q[0] == BUF_FREE) || (buf_q[1] == BUF_FREE);
-  assign rec_buffer = is_rec[rec_first_q] ? rec_first_q : !rec_first_q;
+  assign rec_buffer = is_rec[older_q] ? older_q : !older_q;
 
   // A training op held while its stop was up may still answer stopped, so
   // no new training op is placed behind it.
@@ -107,9 +107,11 @@ module snr_cp_dma_slot
   assign record = answer_train && (engine_cp_rsp.status == RSP_STOPPED) && !job_train_stop;
   assign issue_train = seq_slot_issue && (seq_slot_cls == CLS_TRAIN);
 
-  // Recorded ops go out oldest first, never beside a new op.
+  // Recorded ops go out oldest first, never beside a new op. A held training
+  // op that saw its stop may still be recorded, so nothing is sent again
+  // until it has answered, which keeps the records in program order.
   assign reissue = job_train_issue_en && (is_rec != '0) && !pend_q && (count_q < 2'd2) &&
-      !seq_slot_issue;
+      !train_exposed && !seq_slot_issue;
 
   // BUFFERS
   for (genvar b = 0; b < 2; b++) begin : g_buffer
@@ -148,16 +150,14 @@ module snr_cp_dma_slot
     end
   end
 
-  // A new record is the younger one when the other buffer keeps a record.
-  // A record made in the cycle in which the other one is sent again is left
-  // alone, so it becomes the oldest.
+  // Records go out in program order. A new op is younger than any training
+  // op the other buffer keeps, and a reissued op that stops again keeps its
+  // age, so it goes out again ahead of a younger record.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_first_q <= 1'b0;
-    end else if (record && (!is_rec[!held_q[0].buffer] || reissue)) begin
-      rec_first_q <= held_q[0].buffer;
-    end else if (reissue) begin
-      rec_first_q <= !rec_buffer;
+      older_q <= 1'b0;
+    end else if (issue_train) begin
+      older_q <= (buf_q[!free_buffer] == BUF_FREE) ? free_buffer : !free_buffer;
     end
   end
 
