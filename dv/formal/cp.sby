@@ -16,7 +16,7 @@ timeout 1200
 smtbmc yices
 
 [script]
-read_slang snr_pkg.sv snr_cp_pkg.sv snr_fifo.sv snr_cp_ctl.sv snr_cp_ctx.sv snr_cp_fetch.sv snr_cp_job.sv snr_cp_regs.sv snr_cp_ring.sv snr_cp_seq.sv snr_cp_stats.sv snr_cp.sv snr_cp_prop.sv --top snr_cp_prop
+read_slang snr_pkg.sv snr_cp_pkg.sv snr_fifo.sv snr_cp_ctl.sv snr_cp_ctx.sv snr_cp_fetch.sv snr_cp_job.sv snr_cp_regs.sv snr_cp_ring.sv snr_cp_dma_slot.sv snr_cp_seq.sv snr_cp_stats.sv snr_cp.sv snr_cp_prop.sv --top snr_cp_prop
 prep -top snr_cp_prop
 async2sync
 memory_map
@@ -36,6 +36,7 @@ opt -fast
 ../../rtl/cp/snr_cp_job.sv
 ../../rtl/cp/snr_cp_regs.sv
 ../../rtl/cp/snr_cp_ring.sv
+../../rtl/cp/snr_cp_dma_slot.sv
 ../../rtl/cp/snr_cp_seq.sv
 ../../rtl/cp/snr_cp_stats.sv
 ../../rtl/cp/snr_cp.sv

@@ -10,10 +10,11 @@ cover: depth 12
 timeout 1200
 
 [engines]
-smtbmc yices
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
-read_slang snr_pkg.sv snr_cp_pkg.sv snr_cp_seq.sv snr_cp_seq_prop.sv --top snr_cp_seq_prop
+read_slang snr_pkg.sv snr_cp_pkg.sv snr_cp_dma_slot.sv snr_cp_seq.sv snr_cp_seq_prop.sv --top snr_cp_seq_prop
 prep -top snr_cp_seq_prop
 async2sync
 splitcells
@@ -24,5 +25,6 @@ opt -fast
 [files]
 ../../rtl/common/snr_pkg.sv
 ../../rtl/cp/snr_cp_pkg.sv
+../../rtl/cp/snr_cp_dma_slot.sv
 ../../rtl/cp/snr_cp_seq.sv
 snr_cp_seq_prop.sv

@@ -56,6 +56,8 @@ module snr_cp_prop
   logic         [NUM_UNITS-1:0] op_valid;
   unit_op_t                     op                  [NUM_UNITS];
   logic         [NUM_UNITS-1:0] op_stop;
+  logic         [          1:0] ld_stop;
+  logic         [          1:0] st_stop;
   logic                         cp_dma_ctl_valid;
   dma_ctl_req_t                 cp_dma_ctl;
   logic         [          1:0] cp_dma_flag_clear;
@@ -96,12 +98,18 @@ module snr_cp_prop
       .s_axil_rdata        (s_axil_rdata),
       .s_axil_rresp        (s_axil_rresp),
       .irq                 (irq),
-      .cp_dma_op_valid     (op_valid[UNIT_DMA]),
-      .dma_cp_op_ready     (unit_op_ready[UNIT_DMA]),
-      .cp_dma_op           (op[UNIT_DMA]),
-      .cp_dma_stop         (op_stop[UNIT_DMA]),
-      .dma_cp_rsp_valid    (unit_rsp_valid[UNIT_DMA]),
-      .dma_cp_rsp          (unit_rsp[UNIT_DMA]),
+      .cp_ld_op_valid      (op_valid[UNIT_LD]),
+      .ld_cp_op_ready      (unit_op_ready[UNIT_LD]),
+      .cp_ld_op            (op[UNIT_LD]),
+      .cp_ld_stop          (ld_stop),
+      .ld_cp_rsp_valid     (unit_rsp_valid[UNIT_LD]),
+      .ld_cp_rsp           (unit_rsp[UNIT_LD]),
+      .cp_st_op_valid      (op_valid[UNIT_ST]),
+      .st_cp_op_ready      (unit_op_ready[UNIT_ST]),
+      .cp_st_op            (op[UNIT_ST]),
+      .cp_st_stop          (st_stop),
+      .st_cp_rsp_valid     (unit_rsp_valid[UNIT_ST]),
+      .st_cp_rsp           (unit_rsp[UNIT_ST]),
       .cp_gemm_op_valid    (op_valid[UNIT_GEMM]),
       .gemm_cp_op_ready    (unit_op_ready[UNIT_GEMM]),
       .cp_gemm_op          (op[UNIT_GEMM]),
@@ -185,7 +193,7 @@ module snr_cp_prop
   always_comb begin
     if (!started_q) assume (!rst_n);
     for (int u = 0; u < NUM_UNITS; u++) begin
-      if (unit_rsp_valid[u]) assume (u_dut.seq_slot_state[u] == SLOT_RUN);
+      if (unit_rsp_valid[u]) assume (u_dut.seq_slot_held[u] != '0);
     end
   end
 
@@ -209,6 +217,8 @@ module snr_cp_prop
       if (cp_tt_pin) assert (!commit_busy && !cp_tt_commit);
       // one class issues at a time
       assert (!(u_dut.job_issue_en[CLS_TRAIN] && u_dut.job_issue_en[CLS_INFER]));
+      // both engines see the same class stops
+      assert (ld_stop == st_stop);
       // the commit reason lives from the commit op to the next descriptor
       if (u_dut.g_class[CLS_TRAIN].u_job.reason_commit_q) begin
         assert ((train_state == JOB_COMMIT) || (train_state == JOB_FINAL) ||
