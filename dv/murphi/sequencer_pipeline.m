@@ -13,7 +13,7 @@ type
   class_t : enum { TRAIN, INFER };
   unit_t : enum { LD, ST, GEMM };
   job_t : 0..2;  -- 0 before the first job
-  op_t : 0..4;
+  op_t : 0..5;
   work_t : 0..2;
   idx_t : 0..1;
   hold_t : 0..1;   -- op holding registers of a unit, oldest first
@@ -44,6 +44,7 @@ type
     started : boolean;    -- DMA: a burst issued since the op was taken
     tail_used : boolean;  -- DMA: alignment burst after stop
     phase : boolean;      -- GEMM: tile in progress
+    exposed : boolean;    -- DMA: its class stop was up while it was held
     reissued : boolean;   -- ghost
   end;
 
@@ -51,6 +52,15 @@ type
     valid : boolean;
     op : op_t;
     start : work_t;
+  end;
+
+  -- op presented to a DMA engine and not yet taken
+  pend_t : record
+    valid : boolean;
+    cls : class_t;
+    op : op_t;
+    start : work_t;
+    again : boolean;
   end;
 
   rd_entry_t : record
@@ -77,6 +87,7 @@ type
     pc : array [class_t] of op_t;
     outstanding : array [class_t] of array [unit_t] of 0..2;
     stopped : array [unit_t] of array [hold_t] of record_t;  -- training context, oldest first
+    pend : array [unit_t] of pend_t;  -- DMA engines only
 
     -- job contexts
     job : array [class_t] of job_t;
@@ -133,8 +144,9 @@ var
 
 -- PROGRAMS
 -- training: load A (2 bursts), GEMM (2 tiles, waits for the load engine),
--- prefetch C (1 burst, runs under the GEMM), store to the shadow (2 bursts,
--- waits for the GEMM), commit
+-- prefetch C (1 burst, runs under the GEMM), store line 0 to the shadow
+-- (waits for the GEMM), store line 1 (no wait, behind the first store on the
+-- store engine), commit
 -- inference: load B, GEMM (waits for the load engine), store O (waits for
 -- the GEMM), reload O (waits for the store engine), end
 function op_kind(c : class_t; k : op_t) : kind_t;
@@ -143,7 +155,7 @@ begin
     switch k
     case 0, 2: return K_LOAD;
     case 1: return K_GEMM;
-    case 3: return K_STORE;
+    case 3, 4: return K_STORE;
     else return K_COMMIT;
     endswitch;
   else
@@ -167,13 +179,19 @@ end;
 
 function op_work(c : class_t; k : op_t) : work_t;
 begin
-  if k = 4 then
+  if op_kind(c, k) = K_COMMIT | op_kind(c, k) = K_END then
     return 0;
   endif;
-  if c = INFER | k = 2 then
+  if c = INFER | k >= 2 then
     return 1;
   endif;
   return 2;
+end;
+
+-- line of the shadow region that a training store burst writes
+function store_line(c : class_t; k : op_t; i : work_t) : idx_t;
+begin
+  return (c = TRAIN & k = 4) ? 1 : i;
 end;
 
 function op_waits(c : class_t; k : op_t; u : unit_t) : boolean;
@@ -254,6 +272,21 @@ begin
   return !s.unit[u][1].busy & !issuing(s, u, 0);
 end;
 
+-- The sequencer presents an op to an engine that holds fewer than two and
+-- has none presented. It presents no training op to an engine that holds a
+-- training op that has seen its stop, because that op may be recorded and
+-- must go out again first.
+function may_present(s : state_t; u : unit_t; c : class_t) : boolean;
+begin
+  if u = GEMM then
+    return can_take(s, u);
+  endif;
+  return !s.pend[u].valid & !s.unit[u][1].busy
+    & (c = INFER | !exists h : hold_t do
+         s.unit[u][h].busy & s.unit[u][h].cls = TRAIN & s.unit[u][h].exposed
+       endexists);
+end;
+
 -- Wait masks count per class. A stopped op is not counted until it is
 -- reissued.
 function scoreboard_clear(s : state_t; c : class_t; u : unit_t) : boolean;
@@ -268,6 +301,7 @@ function class_idle(s : state_t; c : class_t) : boolean;
 begin
   return (forall u : unit_t do forall h : hold_t do
             !(s.unit[u][h].busy & s.unit[u][h].cls = c) endforall endforall)
+    & (forall u : unit_t do !(s.pend[u].valid & s.pend[u].cls = c) endforall)
     & (s.rd_pending[c] = 0 | BUG = 6) & s.wr_pending[c] = 0;
 end;
 
@@ -330,7 +364,8 @@ begin
   free_slot(n, u, 1);
 end;
 
-procedure take(var n : state_t; u : unit_t; c : class_t; k : op_t; start : work_t; again : boolean);
+procedure take(var n : state_t; u : unit_t; c : class_t; k : op_t; start : work_t; again : boolean;
+               count : boolean);
 var h : hold_t;
 begin
   h := n.unit[u][0].busy ? 1 : 0;
@@ -345,8 +380,28 @@ begin
     n.unit[u][h].dstate := D_RESOLVE;
     n.unit[u][h].started := false;
     n.unit[u][h].tail_used := false;
+    n.unit[u][h].exposed := false;
   endif;
-  n.outstanding[c][u] := n.outstanding[c][u] + 1;
+  if count then
+    n.outstanding[c][u] := n.outstanding[c][u] + 1;
+  endif;
+end;
+
+-- An op goes to the GEMM directly, and to an engine's presentation
+-- register. The scoreboard counts it from here.
+procedure present(var n : state_t; u : unit_t; c : class_t; k : op_t; start : work_t;
+                  again : boolean);
+begin
+  if u = GEMM then
+    take(n, u, c, k, start, again, true);
+  else
+    n.pend[u].valid := true;
+    n.pend[u].cls := c;
+    n.pend[u].op := k;
+    n.pend[u].start := start;
+    n.pend[u].again := again;
+    n.outstanding[c][u] := n.outstanding[c][u] + 1;
+  endif;
 end;
 
 procedure clear_records(var n : state_t);
@@ -377,6 +432,7 @@ begin
       st.unit[u][h].busy := false;
       st.stopped[u][h].valid := false;
     endfor;
+    st.pend[u].valid := false;
     for c : class_t do
       st.outstanding[c][u] := 0;
     endfor;
@@ -583,9 +639,9 @@ begin
               we_new.kind := W_DATA;
               we_new.cls := c;
               we_new.job := st.job[c];
-              we_new.idx := slot.next;
+              we_new.idx := store_line(c, slot.op, slot.next);
               if c = TRAIN then
-                assert holds(st.t_sb[slot.next], st.job[c]) "store read a line that the GEMM had not written";
+                assert holds(st.t_sb[we_new.idx], st.job[c]) "store read a line that the GEMM had not written";
                 -- training writes resolve to the shadow and mark the entry
                 we_new.region := 1 - st.committed;
                 n.dirty := true;
@@ -684,10 +740,10 @@ begin
       switch rsp[v]
       case RSP_STOPPED:
         if c = TRAIN then
-          -- A reissued op that stops again goes back ahead of the records
-          -- not yet reissued, which are younger.
+          -- Records stay in program order. A reissued op that stops again
+          -- goes back ahead of a younger record that is still waiting.
           assert !n.stopped[v][1].valid "training context has no room for a stopped op";
-          if slot.reissued & n.stopped[v][0].valid then
+          if n.stopped[v][0].valid & slot.op < n.stopped[v][0].op then
             n.stopped[v][1] := n.stopped[v][0];
             h := 0;
           else
@@ -800,8 +856,17 @@ begin
     clear_work(n, INFER);
   endif;
 
-  -- ISSUE, AT MOST ONE OP PER CYCLE
+  -- ENGINES TAKE THE PRESENTED OP
   -- An engine that answers in this cycle takes no op in it.
+  for e : unit_t do
+    if e != GEMM & st.pend[e].valid & can_take(st, e) & rsp[e] = RSP_NONE then
+      take(n, e, st.pend[e].cls, st.pend[e].op, st.pend[e].start, st.pend[e].again, false);
+      undefine n.pend[e];
+      n.pend[e].valid := false;
+    endif;
+  endfor;
+
+  -- ISSUE, AT MOST ONE OP PER CYCLE
   issued := false;
   if st.i_state = I_RUN & n.i_state = I_RUN then
     c := INFER;
@@ -817,9 +882,10 @@ begin
     issued := true;
     reissue_open := true;  -- one reissue a cycle
     for v : unit_t do
-      if reissue_open & st.stopped[v][0].valid & can_take(st, v) & rsp[v] = RSP_NONE then
+      if reissue_open & st.stopped[v][0].valid & may_present(st, v, TRAIN)
+         & (v != GEMM | rsp[v] = RSP_NONE) then
         reissue_open := false;
-        take(n, v, TRAIN, st.stopped[v][0].op, st.stopped[v][0].start, true);
+        present(n, v, TRAIN, st.stopped[v][0].op, st.stopped[v][0].start, true);
         if BUG = 5 then
           n.outstanding[TRAIN][v] := n.outstanding[TRAIN][v] - 1;
         endif;
@@ -837,7 +903,7 @@ begin
     case K_COMMIT:
       if forall v : unit_t do scoreboard_clear(st, c, v) endforall then
         n.t_state := T_DRAIN;
-        n.pc[c] := 4;
+        n.pc[c] := 5;
       endif;
     case K_END:
       if forall v : unit_t do scoreboard_clear(st, c, v) endforall then
@@ -846,12 +912,23 @@ begin
     else
       u := op_unit(c, k);
       wait_ok := forall v : unit_t do (op_waits(c, k, v) -> scoreboard_clear(st, c, v)) endforall;
-      if wait_ok & can_take(st, u) & rsp[u] = RSP_NONE then
-        take(n, u, c, k, 0, false);
+      if wait_ok & may_present(st, u, c) & (u != GEMM | rsp[u] = RSP_NONE) then
+        present(n, u, c, k, 0, false);
         n.pc[c] := k + 1;
       endif;
     endswitch;
   endif;
+
+  -- exposure of every engine op held at the end of the cycle
+  for e : unit_t do
+    if e != GEMM then
+      for g : hold_t do
+        if n.unit[e][g].busy & class_stop(st, n.unit[e][g].cls) then
+          n.unit[e][g].exposed := true;
+        endif;
+      endfor;
+    endif;
+  endfor;
 
   st := n;
 end;
@@ -908,6 +985,9 @@ invariant "no work unit lost in a finished job"
   endforall;
 
 -- SCENARIOS THAT MUST BE REACHED
+cover "two stopped training ops recorded for one engine"
+  exists u : unit_t do st.stopped[u][1].valid endexists;
+
 cover "the load engine and the GEMM hold stopped training ops"
   st.stopped[LD][0].valid & st.stopped[GEMM][0].valid;
 
