@@ -3,7 +3,7 @@ Command processor
 
 The command processor (``snr_cp``) owns the host registers, the two
 descriptor rings, one job context per class, op fetch from scratchpad, op
-issue to the four execution units, preemption of training by inference,
+issue to the five execution units, preemption of training by inference,
 commit and abort, the interrupt and the statistics. It has one clock, one
 reset and no RAM. It follows the interface specification for registers,
 rings, descriptors, programs and outcomes. This note records how the block
@@ -21,8 +21,8 @@ Structure
               snr_cp_ring x2 --> snr_cp_job x2 --> snr_cp_ctl --> DMA control port
                                    |    ^   pin, commit, discard, flag clear
                         run, pops  v    | quiet, errors
-              scratchpad <-- snr_cp_fetch <--> snr_cp_ctx x2 --> snr_cp_seq --> 4 unit op ports
-                                                    heads, args     stop, responses
+              scratchpad <-- snr_cp_fetch <--> snr_cp_ctx x2 --> snr_cp_seq --> 5 unit op ports
+                                                    heads, args     stops, responses
 
 ==================  ===========================================================
 module              contents
@@ -38,6 +38,8 @@ module              contents
                     LOOP, argument registers, op index of ``*_CTX``
 ``snr_cp_fetch``    the CP scratchpad read port shared by both contexts
 ``snr_cp_seq``      unit slots, wait masks, per-class scoreboards, stop, resume
+``snr_cp_dma_slot`` slot of one DMA engine: two ops in flight, training op
+                    buffers and their records, in program order
 ``snr_cp_stats``    statistics counters, open AXI burst counts, inference
                     latency
 ``snr_cp_pkg``      internal types and the register map
@@ -132,18 +134,25 @@ of that class goes to its unit when
 
 * every unit in its wait mask has no op of the same class issued and not
   completed,
-* its unit has no op of either class presented or running, and
-* (training) no stopped training op waits to be sent again.
+* its slot has room: a GEMM, vector or optimizer slot has no op of either
+  class presented or running, and a DMA engine slot has no op presented and
+  fewer than two taken, and
+* (training) no stopped training op waits to be sent again anywhere, and
+  the DMA engine slot holds no training op that has seen the training stop.
 
 END and COMMIT need every op of the class complete and none recorded. LOOP
 needs nothing and takes one cycle. One op leaves the head per cycle.
 
+A DMA op with ``subop`` 1 goes to the store engine (unit 4), and every
+other DMA op to the load engine (unit 0), which refuses a bad subop itself.
 The op goes into the unit's slot register, already complete: arguments
 applied, class, start 0, context 0 and the class window. For a DMA op with
 ``mflags[1]`` set, ``mem_offset`` gets the sign-extended ``args[arg]`` added
-and ``mflags[1]`` is cleared. Each unit has at most one op of the command
-processor at a time, from its presentation to its response. The next op is
-presented in the cycle after the response at the earliest.
+and ``mflags[1]`` is cleared. A GEMM, vector or optimizer slot holds one op
+from its presentation to its response, and presents the next op in the
+cycle after the response at the earliest. A DMA engine slot holds up to two
+ops of either class, counting the one presented, and presents the next op
+two cycles after a handshake at the earliest.
 
 Scoreboards
 ~~~~~~~~~~~
@@ -151,8 +160,9 @@ Scoreboards
 Each class has an issued and a completed counter per unit. An op counts as
 issued when it enters its slot and as completed at its response, whatever
 the response is. A stopped op therefore leaves its class's scoreboard and
-is counted as issued again when it is sent again. With one op per unit the
-difference is 0 or 1, so the counters are two bits wide.
+is counted as issued again when it is sent again. The difference is 0 or 1
+for a GEMM, vector or optimizer slot and up to 2 for a DMA engine, so the
+counters are two bits wide.
 
 Unit slot
 ~~~~~~~~~
@@ -165,15 +175,53 @@ PEND       ``op_valid`` high, op held stable                      ready
 RUN        taken, waiting for ``rsp_valid``                       response
 =========  =====================================================  =========
 
-Each unit has one training op register and one inference op register (the
-optimizer has only the training one) and the output is muxed by the slot's
-class. A stopped training op keeps its register, with ``start`` and ``ctx``
-replaced by the ``next`` and ``ctx`` of the response, and is marked recorded.
+The GEMM, vector and optimizer slots have one training op register and
+one inference op register (the optimizer has only the training one), and
+the output is muxed by the slot's class. A stopped training op keeps its
+register, with ``start`` and ``ctx`` replaced by the ``next`` and ``ctx`` of
+the response, and is marked recorded.
 
-``cp_<unit>_stop`` is raised in the cycle after the op is taken, or in the
-cycle after its class must stop, and held until the op's response. An op
-already presented when its class must stop is still presented until taken,
-then stopped.
+``cp_<unit>_stop`` of these three is raised in the cycle after the op is
+taken, or in the cycle after its class must stop, and held until the op's
+response. An op already presented when its class must stop is still
+presented until taken, then stopped.
+
+DMA engine slot
+~~~~~~~~~~~~~~~
+
+``snr_cp_dma_slot`` keeps these registers for each engine:
+
+=====================  ===================================================
+register               contents
+=====================  ===================================================
+two training buffers   a training op, its op index and a state (free,
+                       presented or held, recorded)
+program order bit      which training buffer holds the earlier op, set when
+                       a new training op fills a buffer
+inference op register  the inference op being presented
+presentation           valid, class, buffer and op index of the op on the
+                       port
+held queue             class, buffer, op index and an exposed bit of each
+                       taken op, oldest first, two entries
+=====================  ===================================================
+
+The engine answers in op order, so an answer belongs to the oldest entry
+of the held queue, which gives its class for the scoreboard and its op
+index for ``ERR_INFO``. A stopped training answer outside a training
+teardown turns the op's buffer into a record with ``start`` and ``ctx``
+taken from the answer. A stopped inference answer is not recorded. The
+exposed bit of an entry is set when the stop of its class is high in any
+cycle in which the op is held, from its handshake on. A held training op
+that is exposed can still answer stopped, so no new training op and no
+record goes to that engine until it has answered. This keeps ops of one
+class on one engine in program order.
+
+Both engines get the same class stops, ``cp_ld_stop`` and ``cp_st_stop``.
+Bit c is registered from the stop condition of class c: training while
+training is held (the inference ring is not empty or an inference job is
+busy) or its job is in STOP, inference while its job is in STOP. It is a
+level for the class and follows the condition one cycle later, so it drops
+one cycle after the hold ends.
 
 Preemption and resume
 ---------------------
@@ -189,6 +237,20 @@ only stops at a work-unit boundary.
 When the hold ends, the recorded ops are sent again, all units in the same
 cycle where possible, and the head of the training FIFO issues only after
 all of them. Ops prefetched before the preemption stay in the FIFO.
+
+A DMA engine can hold two training ops when the hold begins, so it can
+have two records. The second op may have been presented before the hold
+and taken once the first stopped, and it then answers stopped at its own
+start. Records of one engine go out again in program order, the earlier op
+first, and both may be held by the engine at once. A reissued op that is
+stopped again before the other record has gone out is recorded again
+ahead of it. A training op that has issued all its bursts is not stopped by
+the engine, so a fully issued training store that waits for its write
+responses does not block the inference op taken behind it, and it answers
+done. When the hold ends while such an op is still held, the training stop
+drops and the op finishes. An exposed op that answers stopped after the
+hold has ended is still recorded and sent again before anything new goes
+to its engine. Records are dropped when the training job enters STOP.
 
 ``STATE`` bit 1 is set while a training job and an inference job are both
 active. The preemption counter counts inference jobs that start while a
@@ -308,16 +370,16 @@ counter               event
 ``SPAD_WAIT_*``       valid and not ready on a port of the group, at the
                       unit side of its slice (``port_spad_req_valid``,
                       ``spad_port_req_ready``)
-``BUSY_c_u``          ``seq_unit_busy[c][u]``, the slot in RUN for class c
+``BUSY_c_u``          ``seq_unit_busy[c][u]``, the unit holds a taken op of
+                      class c (a DMA engine counts both held ops)
 others                one per cycle of their input
 ====================  =====================================================
 
 The open burst counts are kept here from the AXI4 handshakes at the
 block's ports: a read burst counts from its AR handshake to its last R
 handshake, a write burst from its last W handshake to its B handshake.
-Counters that can never move (the inference optimizer, and unit 4 while
-``NUM_UNITS`` is 4) are constants, and the module needs no change when the
-DMA becomes two units.
+The inference optimizer counter can never move and is a constant. Every
+other busy counter is live, those of the two DMA engines for both classes.
 
 The DMA gives ``dma_cp_ld_beat`` for every R handshake of a data burst,
 ``dma_cp_st_beat`` for every W handshake of a data burst, and
@@ -353,9 +415,11 @@ Interfaces to other units
 -------------------------
 
 * Unit op ports as in ``snr_pkg``. The command processor relies on units
-  answering once per taken op, answering ``stopped`` only while ``stop`` is
-  high, and never answering ``stopped`` with ``next`` equal to the op's work
-  unit count.
+  answering once per taken op, in order, answering ``stopped`` only while
+  ``stop`` is high (a DMA engine: only for an op that was held while the
+  stop of its class was high, or held behind a failed op of its class), and
+  never answering ``stopped`` with ``next`` equal to the op's work unit
+  count.
 * The DMA control port carries one request at a time. The request register
   takes the inference request first. The status write is answered only after
   its write response.
@@ -381,9 +445,10 @@ request register to ``cp_dma_ctl_valid``    1 to 2
 descriptor fetch in the DMA                 memory latency
 START, SETUP, RUN                           3
 first op line read                          2 + ``SPAD_RD_LAT`` or more
-FIFO to slot to ``cp_dma_op_valid``         2
+FIFO to slot to ``cp_ld_op_valid``          2
 DMA taking the op                           until its training op
-                                            stops at a burst end
+                                            stops at a burst end or
+                                            has issued its last burst
 ==========================================  =====================
 
 Command processor cycles add up to about 13. The stop reaches the DMA in
@@ -391,10 +456,13 @@ the cycle after the doorbell, so the training burst ends while the
 descriptor is fetched. A training preload or status write already on the
 control port delays the fetch until it is answered, and a commit drain
 delays it until the flip. In the unit testbench, with control latencies of
-100 to 200 cycles, the first inference DMA was taken about 120 to 200
+100 to 200 cycles, the first inference DMA was taken about 180 to 200
 cycles after the doorbell with a 4,096-cycle GEMM tile in flight or during a
-shadow write-back, and about 2,760 cycles after it during a commit drain
-held open by a write response latency of 2,500 cycles.
+shadow write-back, and about 2,780 cycles after it during a commit drain
+held open by a write response latency of 2,500 cycles. An inference store
+or load taken behind a fully issued training op of the same engine, which
+waits 2,500 cycles for its responses, was taken about 50 cycles after the
+doorbell.
 
 Verification
 ------------
@@ -405,12 +473,25 @@ Checker
 ``rtl/check/snr_cp_chk.sv`` is bound to ``snr_cp`` and holds:
 
 * AXI4-Lite response hold, SLVERR data 0, and no ready or valid in reset
-* per unit: op held stable until taken, class matches the slot, ``stop`` only
-  while an op runs and held until its response, responses only while an op
-  runs, ``stopped`` only after ``stop``, a training op under hold stopped in
-  the next cycle, the optimizer never given an inference op
-* scoreboards: completed never passes issued, at most one op per unit over
-  both classes, and the training count matches the slot
+* per unit: op held stable until taken, class matches the slot, a training
+  op presented only in the cycle after training could issue, the optimizer
+  never given an inference op
+* GEMM, vector and optimizer: ``stop`` only while an op runs and held until
+  its response, responses only while an op runs, ``stopped`` only after
+  ``stop``, a training op under hold stopped in the next cycle
+* DMA engines, against a shadow of the held ops and of the live training
+  ops in program order: at most two ops counting the presented one,
+  answers only while an op is held, ``stopped`` only for an op held while
+  its class stop was high or behind a failed op of its class, records
+  matching the shadow (at most two), a new training op only into a free
+  buffer, each record sent again in program order with the ``start`` and
+  ``ctx`` of its answer, and the class stops following the hold and STOP
+  one cycle later
+* scoreboards: completed never passes issued, at most one op per GEMM,
+  vector or optimizer slot and two per DMA engine, and the counts match the
+  slots
+* training ops popped only with no record left and one class popping at a
+  time
 * DMA control and scratchpad ports: request held stable, one control request
   open, responses only when expected, read-only scratchpad access, room in
   the tag FIFO
@@ -421,10 +502,34 @@ Checker
   the training writes drained, no inference job busy during a commit, pin only
   at inference START, table command only with no job busy, head advance only
   after the status write
-* statistics: a unit busy for one class at a time and exactly while its slot
-  runs, an idle loop counter at 0, at most 16 open bursts a direction, every
+* statistics: a GEMM, vector or optimizer slot busy for one class at a time
+  and exactly while it runs, a DMA engine busy for class c exactly while it
+  holds a taken op of class c, an idle loop counter at 0, at most 16 open bursts a direction, every
   last R beat and B response closing an open burst, and a latency
   measurement never both running and done
+
+Proofs
+~~~~~~
+
+``dv/formal/cp_seq.sby`` proves ``snr_cp_seq`` alone with ``abc pdr``,
+unbounded. Its environment lets each unit answer only an op that it holds,
+in order, and lets a DMA engine answer ``stopped`` only for an op that was
+held while its class stop was high or behind a failed op of its class, and
+it stops a class in the cycle after one of its ops fails, as the job does.
+Against a reference built from the op ports it proves that the scoreboard
+difference equals the open ops of each class and unit (so it never goes
+negative), at most one op per GEMM, vector or optimizer slot and two per
+DMA engine, no training op presented or popped without training issue and
+never under hold, every waited unit clear at a pop, no training pop with a
+record left, the class stops following hold and STOP, and every record
+sent again in program order with the ``start`` and ``ctx`` of its stopped
+answer. The proof took about 9 minutes on the shared machine. It found two
+faults of the first engine slot, both fixed: a stopped op recorded in the
+cycle in which the older record was sent again made the order wrong, and a
+younger record could be sent again while an older op that had seen its stop
+was still held and was later recorded behind it. ``dv/formal/cp.sby`` proves
+the commit, discard and pin rules on the whole command processor by
+k-induction and checks that both engines see the same class stops.
 
 Unit testbench
 ~~~~~~~~~~~~~~
@@ -439,8 +544,15 @@ specification, gives the ops and DMA offsets in program order, and every op
 presentation is checked against the wait-mask rule. ``make run
 BUILD_DIR=<dir>`` builds it with Verilator and runs every test.
 
-The behavioural DMA has no bus. Each of its work units counts as one load
-beat, and its op handshake stands for the first data burst of the op, so
+The behavioural DMA engines have no bus. Each holds two ops, answers them
+in order and applies the stop of an op's class at its work-unit
+boundaries, also at the end of a resolution time (``resolve_cycles``, one
+cycle unless a test sets it) before the first work unit, where a stopped
+op answers at its own start. A load answers once its reads have landed and
+a store once its write responses are back, and an op of the same class
+held behind a failed one is stopped. Each work unit counts as one load or
+store beat, and an op handshake stands for the first data burst of the
+op, so
 ``INFER_LATENCY_MAX`` can be checked against the cycles the testbench
 measures. The AXI4 wait counters and the scratchpad waits of every port but
 the command processor's read the constant 0 there.
@@ -476,10 +588,25 @@ reset                reset in mid-job, read and doorbell in the first cycle
 random               200 rounds of random programs with loops and bad ops,
                      inference arrivals, aborts while preempted, committed
                      bits checked after every step
+two_records          two training loads stopped on the load engine, the
+                     second before its first work unit, both recorded and
+                     sent again in order from their own indices
+held_train           an inference store (then load) taken behind a fully
+                     issued training op that waits 2,500 cycles for its
+                     responses, and no op stopped
+resume_held          the hold ends while two training stores are held, the
+                     stopped one is recorded after the first answers and
+                     sent again before the next store
+bell_window          a second doorbell at each cycle from 3 before to 3 past
+                     a 12-cycle resolution window of a reissued load, the
+                     resume index checked every time
+abort_held           abort of the training job during an inference job with
+                     a training load recorded and a training store held
 ===================  ========================================================
 
-With seed 1 and 200 random rounds all fourteen tests pass in about a
-million cycles, with the checker bound and every assertion on. The
+Existing tests that meant the DMA wait on both engines (wait mask bits 0
+and 4). With seed 1 and 200 random rounds all nineteen tests pass in about
+a million cycles, with the checker bound and every assertion on. The
 testbench does not cover integration with the real units, version table and
 DMA, which the top-level tests do, nor a shadow register write in the cycle
 in which a training job starts, which the design forwards but no test
