@@ -12,8 +12,9 @@ version table and the DMA were built, and they do not read any RTL.
 * ``sequencer_pipeline.m`` is a cycle-by-cycle model of the sequencer and
   three execution units (the DMA load engine, the DMA store engine and the
   GEMM) with every table that the sequencer reads and writes: the per-class
-  scoreboards, the stopped-op records, the unit holding registers and the
-  per-class DMA counters and sticky flags.
+  scoreboards, the stopped-op records, the presentation register of each
+  DMA engine, the unit holding registers and the per-class DMA counters and
+  sticky flags.
 
 Both run with rumur. ``make model`` calls ``make -C dv/murphi run``, which
 generates each verifier into the build folder, compiles it with
@@ -84,7 +85,8 @@ job               program
 ================  ==========================================================
 training (x2)     load A (2 bursts); GEMM (2 tiles, waits for the load
                   engine); prefetch load C (1 burst, runs under the GEMM);
-                  store to the shadow region (2 bursts, waits GEMM); commit
+                  store line 0 to the shadow region (1 burst, waits GEMM);
+                  store line 1 (1 burst, no wait); commit
 inference (x2)    load B; GEMM (waits for the load engine); store O to a
                   scratch entry (waits GEMM); reload O (waits for the store
                   engine); end
@@ -92,9 +94,16 @@ inference (x2)    load B; GEMM (waits for the load engine); store O to a
 
 Each run has at most one error response and one abort. The sequencer
 issues at most one op a cycle. The GEMM takes an op when it is idle. Each
-DMA engine holds two ops of either class, and takes the next one when the
-op it is issuing has issued its last burst or has stopped. A taken op spends
-one cycle in resolution before its first burst. The engines answer in op
+DMA engine has a presentation register in the sequencer, which takes an op
+while the engine holds fewer than two and none is presented, and the
+scoreboard counts the op from there. The engine takes the presented op when
+the op it is issuing has issued its last burst or has stopped, so an op
+presented before a preemption is taken behind a stopped one and sees the
+stop in its resolution. A held engine op is exposed once the stop of its
+class is up in any cycle while it is held. No new training op and no record
+is presented to an engine that holds an exposed training op, because that
+op may still be recorded and must go out first. A taken op spends one
+cycle in resolution before its first burst. The engines answer in op
 order: a load when its class has no read in flight, a store when its class
 has no write response outstanding, and a stopped op at once.
 
@@ -106,7 +115,8 @@ The GEMM answers after the tile in flight. An engine op that has issued all
 its bursts finishes and answers done, and one stopped before its first
 burst answers at its own start index. A stopped training op leaves its
 class's scoreboard and goes into the training record of its unit, which
-holds two ops per engine in program order. Training resumes when no
+holds two ops per engine in program order. A reissued op that stops again
+goes back ahead of a younger record that has not gone out. Training resumes when no
 inference job is queued or active, and the records are reissued, one a
 cycle and oldest first, before fetch continues. Scratchpad lines and memory
 blocks hold the number of the job that wrote them, and every work unit
@@ -132,6 +142,8 @@ Checks:
 
 Covers confirm that the runs reach these cases:
 
+* two stopped training ops recorded for one engine (the two stores, the
+  second taken behind the first once it stopped),
 * the load engine and the GEMM both holding stopped training ops,
 * a training load stopped with bursts in flight, and an inference load
   issuing while those reads are still in flight,
@@ -161,15 +173,16 @@ the commit protocol model and is not repeated here.
 Results
 -------
 
-Measured by ``make -j2 model`` on the shared 8-core development machine,
-with its load average near 15 from other builds. The verifier time is the
-one rumur reports.
+Measured by ``make -C dv/murphi run`` on the shared 8-core development
+machine while other builds ran. The verifier time is the one rumur
+reports. The commit protocol row is from an earlier run with the load
+average near 15, and this run took 6 s for it.
 
 ======================  =========  ============  ========
 model                   states     rules fired   verifier
 ======================  =========  ============  ========
 ``commit_protocol``     406,069    1,247,139     22 s
-``sequencer_pipeline``  89,448     213,080       104 s
+``sequencer_pipeline``  135,340    307,481       70 s
 ======================  =========  ============  ========
 
 The pipeline model first ran with two error responses a run, as the
@@ -180,7 +193,14 @@ one error response a run, and the covers now read the holding registers
 instead of flags, which leaves 89,448 states. With two error responses and
 no flags it has 257,404 states and took 157 s, too close to the limit on a
 shared machine. The same model took 38 s to 104 s from one run to the
-next, as the load changed. Its broken variants reach their errors within
+next, as the load changed. The presentation register of each engine and
+the second training store, which let an engine fill both records, took it
+from 89,448 to 135,340 states and from 87 s to 61 to 70 s in runs under
+different loads. Its broken variants then reached their errors within 1 s,
+except variant 5 (liveness, 62 s) and variant 8 (9 s). The scoreboard
+counters were widened to 3 because variant 5, which keeps a stopped op
+counted, reached 3 on the store engine and stopped on a range error instead
+of the liveness failure. Its broken variants reach their errors within
 3 s, except variant 5 (liveness, 93 s) and variant 8 (15 s). The whole
 target took 2 minutes with the fourteen verifiers already compiled.
 Compiling them afresh adds several minutes on a loaded machine, and no
@@ -260,18 +280,23 @@ The two-engine DMA forced these as well:
   answers its own start index (variant 8 answers 0 there).
 * An engine that answers in a cycle takes no op in that cycle, so a holding
   register changes hands at most once a cycle.
-* A reissued op that stops again goes back ahead of the records of its
-  unit that are not yet reissued, which are younger, so the records stay in
-  program order. In this model an engine never has a second record to keep
-  in order (see below).
-
-The model never fills the second record of an engine. An engine holds two
-ops only after the older one has issued its last burst, and that op
-finishes instead of stopping. A stopped op answers at once, and no training
-op issues while the stop is up. So at most one op of an engine stops in one
-hold, and its record is reissued before the engine can take another
-training op. The record has room for two as the plan states, and the order
-check above would catch a second one out of order.
+* Records stay in program order. A reissued op that stops again goes back
+  ahead of a record of its unit that has not gone out, but only if that
+  record is younger. The first model put every reissued op at the front,
+  which is wrong once both records of an engine have been reissued and
+  both stop again.
+* The second record of an engine comes from the sequencer's presentation
+  register. An op presented before the hold, while the engine was busy, is
+  taken behind the op that stopped and answers stopped at its own start.
+  The first model issued ops straight into the engine, so an engine held
+  two ops only after the older one had issued its last burst, and the second
+  record was never filled.
+* No new training op and no record is presented to an engine that holds a
+  training op that has seen its stop, because that op may still be recorded
+  and must go out first. Without this rule the hold can end while such an
+  op is held, a younger record goes out, and the older op is recorded and
+  sent after it. The proof of ``snr_cp_seq`` found this order fault in the
+  first engine slot.
 
 Broken variants and the tests they give
 ---------------------------------------

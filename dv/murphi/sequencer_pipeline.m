@@ -85,7 +85,7 @@ type
 
     -- sequencer tables
     pc : array [class_t] of op_t;
-    outstanding : array [class_t] of array [unit_t] of 0..2;
+    outstanding : array [class_t] of array [unit_t] of 0..3;  -- 3 only in broken variant 5
     stopped : array [unit_t] of array [hold_t] of record_t;  -- training context, oldest first
     pend : array [unit_t] of pend_t;  -- DMA engines only
 
