@@ -157,7 +157,7 @@ module snr_cp_dma_slot
     if (!rst_n) begin
       older_q <= 1'b0;
     end else if (issue_train) begin
-      older_q <= (buf_q[!free_buffer] == BUF_FREE) ? free_buffer : !free_buffer;
+      older_q <= (free_buffer ? (buf_q[0] == BUF_FREE) : (buf_q[1] == BUF_FREE)) ? free_buffer : !free_buffer;
     end
   end
 
@@ -183,7 +183,7 @@ module snr_cp_dma_slot
       end else if (reissue) begin
         pend_cls_q    <= CLS_TRAIN;
         pend_buffer_q <= rec_buffer;
-        pend_index_q  <= train_index_q[rec_buffer];
+        pend_index_q  <= rec_buffer ? train_index_q[1] : train_index_q[0];
       end
 
       if (seq_slot_issue && (seq_slot_cls == CLS_INFER)) begin
@@ -193,7 +193,8 @@ module snr_cp_dma_slot
   end
 
   assign cp_engine_op_valid = pend_q;
-  assign cp_engine_op = (pend_cls_q == CLS_INFER) ? infer_op_q : train_op_q[pend_buffer_q];
+  assign cp_engine_op = (pend_cls_q == CLS_INFER) ? infer_op_q :
+      (pend_buffer_q ? train_op_q[1] : train_op_q[0]);
 
   // HELD QUEUE
   assign taken = '{

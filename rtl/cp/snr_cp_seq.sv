@@ -55,6 +55,7 @@ module snr_cp_seq
   spad_line_t                                 head_win_base;
   spad_line_t                                 head_win_limit;
   logic        [ NUM_UNITS-1:0]               slot_room      [        2];
+  logic        [ 2**$bits(unit_e)-1:0]        head_room;  // unit numbers past NUM_UNITS have no room
   op_entry_t                                  head;
   op_dma_t                                    head_dma;
   logic        [          31:0]               arg_value;
@@ -87,6 +88,7 @@ module snr_cp_seq
   assign head_win_base = icls_infer ? win_base[CLS_INFER] : win_base[CLS_TRAIN];
   assign head_win_limit = icls_infer ? win_limit[CLS_INFER] : win_limit[CLS_TRAIN];
   assign wait_mask = head.line.hdr.wait_mask[NUM_UNITS-1:0];
+  assign head_room = (2 ** $bits(unit_e))'(icls_infer ? slot_room[CLS_INFER] : slot_room[CLS_TRAIN]);
 
   for (genvar c = 0; c < 2; c++) begin : g_sb_idle
     for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
@@ -96,7 +98,7 @@ module snr_cp_seq
 
   // Recorded training ops go out again before anything new of their class.
   assign fire = job_issue_en[icls] && ctx_head_valid[icls] && (head.kind == KIND_UNIT) &&
-      ((wait_mask & ~head_sb_idle) == '0) && slot_room[icls][head.unit] &&
+      ((wait_mask & ~head_sb_idle) == '0) && head_room[head.unit] &&
       !((icls == CLS_TRAIN) && (parked_q != '0));
 
   for (genvar c = 0; c < 2; c++) begin : g_pop
