@@ -287,7 +287,9 @@ Both findings changed the plan.
        job can end while a training store's responses are out, and the
        inference load of ``engines_held_load`` follows the held load's data
        on the bus and meets only its last lines on their way to the
-       scratchpad.
+       scratchpad. The command processor testbench's ``held_train``,
+       ``resume_held`` and ``abort_held`` run the same cases against
+       behavioural engines.
    * - 14
      - medium
      - A training load stopped at burst 24 is sent again from 24, and a new
@@ -302,8 +304,12 @@ Both findings changed the plan.
        ``engines_two_stopped_sweep`` (33 cycles around the end of the resent
        load's bursts, where the engine takes the next load). Each run checks
        that no read burst is sent twice and compares memory, status words
-       and ``BYTES_LOADED`` with the model. The restop sweep and its reduced
-       case ``engines_restop_edge_s1`` are known failures: with the second
-       tail write taken in the cycle in which the first job's head advances,
-       the command processor's assertion ``a_reissue_order`` fires when
-       training resumes, and the README lists it.
+       and ``BYTES_LOADED`` with the model. The restop sweep first failed
+       with the second tail write taken in the cycle in which the first
+       job's head advanced, when the checker saw a record sent again out of
+       order. It passes since the two fixes of the record order that the
+       sequencer proof found, and its reduced case
+       ``engines_restop_edge_s1`` stays in the suite. The command processor
+       testbench's ``bell_window`` rings a doorbell in each cycle from 3
+       before to 3 after a 12-cycle resolution window and checks the resume
+       index.

@@ -511,10 +511,9 @@ SNR_TEST(engines_held_resume, kGroupSmall, 4000000) {
 
 // Row 14: L0 is stopped at burst 24 by job A and sent again when job A
 // ends. Job B rings in each cycle around the resend, so some runs stop L0
-// again before its first burst; it must then keep its start index. Both
-// tests are known failures: with job B's tail write taken in the cycle of
-// job A's head advance, 13 cycles ahead of the resend, the command
-// processor's checker a_reissue_order fires when training resumes.
+// again before its first burst; it must then keep its start index. The
+// edge run rings job B in the cycle of job A's head advance, 13 cycles
+// ahead of the resend, where the record order once went wrong.
 namespace {
 
 uint64_t l0_resent(const Harness& h) {
@@ -524,8 +523,8 @@ uint64_t l0_resent(const Harness& h) {
 
 }  // namespace
 
-SNR_TEST(engines_restop_sweep, kGroupKnown, 40000000) { sweep(h, 24, l0_resent, -30, 1, "L0 resent after job A"); }
-SNR_TEST(engines_restop_edge_s1, kGroupKnown, 40000000) { sweep(h, 24, l0_resent, -13, -13, "L0 resent after job A"); }
+SNR_TEST(engines_restop_sweep, kGroupSmall, 40000000) { sweep(h, 24, l0_resent, -30, 1, "L0 resent after job A"); }
+SNR_TEST(engines_restop_edge_s1, kGroupSmall, 40000000) { sweep(h, 24, l0_resent, -13, -13, "L0 resent after job A"); }
 
 // Two stopped ops on one engine. Job A stops L0 at burst 24 while L1 waits
 // behind it, and job B rings in each cycle around the end of the resent
