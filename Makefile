@@ -227,6 +227,7 @@ PNR_RUNS ?= \
   small.snr_dma_agen \
   small.snr_cp_regs \
   small.snr_cp_ctx \
+  small.snr_cp_dma_slot \
   small.snr_cp_seq \
   small.snr_tvt_scan \
   small.snr_tvt_scan.e16 \

@@ -384,7 +384,8 @@ run                            size                 modules inside
 ``small.snr_dma_agen``                              ``snr_dma_agen``
 ``small.snr_cp_regs``                               ``snr_cp_regs``
 ``small.snr_cp_ctx``           training class       ``snr_cp_ctx``, ``snr_fifo``
-``small.snr_cp_seq``                                ``snr_cp_seq``
+``small.snr_cp_dma_slot``                           ``snr_cp_dma_slot``
+``small.snr_cp_seq``                                ``snr_cp_seq``, ``snr_cp_dma_slot``
 ``small.snr_tvt_scan``                              ``snr_tvt_scan``
 ``small.snr_tvt_scan.e16``     ENTRIES = 16         ``snr_tvt_scan``
 ``small.snr_tvt.e16``          ENTRIES = 16         ``snr_tvt``, ``snr_tvt_scan``
