@@ -1,6 +1,7 @@
 # Sunrise-NPU
 
-Sunrise-NPU is an on-device transformer training engine in SystemVerilog. It
+Sunrise-NPU is an on-device transformer training engine in SystemVerilog.
+This is release 1.0 (the `VERSION` register reads major 1, minor 0). It
 runs a whole training step of a decoder layer from a program in its own
 scratchpad, with no host in the loop, while inference jobs keep reading the
 last committed weights. Frozen base weights are INT8, trainable adapters and
@@ -12,11 +13,12 @@ and a commit flips every updated tensor to its new version in one cycle.
                   |                                            ^
        +----------v----------+    resolve, dirty     +---------+--------+
        |  command processor  |<--------------------->|       DMA        |
-       |  registers, 2 rings,|      +-------------+  |  2-D moves, 16+16|
-       |  2 job contexts,    |<---->|   tensor    |  |  bursts, 4 KB    |
-       |  sequencer, commit  |      |   version   |  +---------+--------+
-       +--+-------+------+---+      |   table     |            |
-    ops / |       |      |          +-------------+            |
+       |  registers, 2 rings,|      +-------------+  |  load and store  |
+       |  2 job contexts,    |<---->|   tensor    |  |  engines, 2 ops  |
+       |  sequencer, commit  |      |   version   |  |  each, 16+16     |
+       |                     |      |   table     |  +---------+--------+
+       +--+-------+------+---+      +-------------+            |
+    ops / |       |      |                                     |
     stop  v       v      v                                     |
    +------+---+ +-+------+--+ +-----------+                    |
    | operand  | |  vector   | | optimizer |                    |
@@ -50,18 +52,22 @@ lines. The top module is `snr_npu_top`.
 - Command processor with AXI4-Lite registers, one descriptor ring per job
   class with doorbell, wrap bits and status write-back, interrupt causes,
   programs in scratchpad with LOOP and argument registers, per-class
-  wait-mask scoreboards, preemption of training by inference at work-unit
-  boundaries with resume from the recorded index, COMMIT with write drain and
+  wait-mask scoreboards over five execution units, preemption of training
+  by inference at work-unit boundaries with resume from the recorded index
+  (up to two stopped ops per DMA engine), COMMIT with write drain and
   a one-cycle flip, abort, error capture, 64-bit statistics of unit busy
   time per class, bus and scratchpad waits and bytes moved, with freeze,
   the program position of each class and the largest first-data latency
   of an inference job.
 - Tensor version table with 64 entries, versioned and scratch kinds, overlap
   checks, per-class resolution, inference pin, flip and discard.
-- DMA with 2-D strided moves in both directions, INCR bursts that never cross
-  4 KB, 16 read and 16 write bursts in flight, WSTRB tails, per-class error
-  flags and outstanding counts, and a control port for descriptors, status
-  words and program preload.
+- DMA as two execution units behind one AXI4 manager: a load engine and a
+  store engine, each with its own op port, class stop and wait-mask bit, each
+  holding two ops and taking the next while the earlier one's data and
+  responses are in flight, so reads and writes run at once. 2-D strided
+  moves, INCR bursts that never cross 4 KB, 16 read and 16 write bursts in
+  flight, WSTRB tails, per-class error flags and outstanding counts, and a
+  control port for descriptors, status words and program preload.
 - Scratchpad of 16 single-port banks with an XOR-folded bank hash, a
   two-entry request slice with registered ready on every port, round-robin
   grant per bank, in-order reads and read-modify-write for partial lines,
