@@ -27,7 +27,10 @@ was reformatted, so it left the table too and seed 2028 drew row 34. Rows
 reworked for throughput, and seed 2029 drew rows 35 and 36 in their place.
 Rows 1 and 13 lost their lines when the vector unit's per-row math became a
 pipeline, and seed 2030 drew rows 37 and 38 from the vector unit in their
-place. Their ids and lines are never drawn again.
+place. The sequencer rewrite for the two DMA engines changed the line of row
+4 (``reissue`` became ``reissued[u]``), so it left the table and seed 2031
+drew row 39 from the command processor in its place. Their ids and lines
+are never drawn again.
 
 A row whose old text moved to another line of its file, with nothing else
 changed, follows it: ``scripts/mutants.py renumber`` sets the row's line to
@@ -36,7 +39,8 @@ moved this way and were run again at their new lines. The version table's
 entry count parameter moved rows 3, 8, 11, 14, 19 and 34. The old text of
 row 3 also stands on the field-write line of its file, so its line was set
 by hand to the version-bit update that it was drawn on. All six were killed
-again at their new lines.
+again at their new lines. The two-engine rework moved rows 16 (command
+processor) and 22 (DMA), and both were killed again.
 
 The operators, in the order they are tried:
 
@@ -96,9 +100,8 @@ before. With the launcher, ``scripts/mutants.py run --units tvt --jobs 1``
 ran the six version table rows in 321 s, 30 to 75 s a row, of which 29 to
 61 s was the build. The vector unit testbench, which builds both builds,
 took 193 s to build at -O2 and 15 s to run, and row 1 took 132 s with the
-launcher, 128 s of it the build. The GEMM, command processor and
-scratchpad rows and the eqy proofs were not timed, and neither was a whole
-``make mutants``.
+launcher, 128 s of it the build. The times of every row in a whole run are
+given under the results below.
 
 Equivalent rows
 ---------------
@@ -171,20 +174,21 @@ its first request, and eqy reports the partition not equivalent.
 Results
 -------
 
-The rows of all units except the command processor ran in one
-``make mutants`` with ``MUTANT_JOBS=3``, which took 11 minutes on an
-8-core machine shared with other builds. The command processor rows and row
-34 ran later with ``MUTANT_IDS``. After the units were reworked for
-throughput and area, rows 1, 6, 10, 13, 15, 25, 35 and 36 ran again with
-``MUTANT_IDS`` and all were killed. Row 32, waived before on a written
-argument, was proved equivalent later with ``MUTANT_IDS=32``. Of the 30
-rows, 27 are killed, 3 are proved equivalent and none is waived. The vector
-unit rows take longest, because its testbench builds and runs both builds.
-After the vector unit moved to its phase order, its eight rows (12, 25,
-33, 35, 37 and 38 killed, 7 and 27 proved equivalent) ran in
-``make mutants MUTANT_UNITS=vec MUTANT_JOBS=2``, which took 12 minutes on
-the shared machine.
+All 30 rows ran in one ``make mutants MUTANT_JOBS=4`` after the DMA became
+two engines and the sequencer five units. The run took 15 minutes (888 s)
+on the shared 8-core machine, beside the formal and coverage runs and two
+layout runs, with its load average between 14 and 22. Every row passed:
+27 are killed, 3 are proved equivalent (rows 7, 27 and 32) and none is
+waived.
 
+* A DMA, version table or scratchpad row took 40 to 76 s.
+* A GEMM or vector unit row took 62 to 179 s.
+* A command processor row took 272 to 311 s, most of it the build.
+* The eqy proofs took 29 s (rows 7 and 27) and 7 minutes (row 32).
+
+Row 39 is killed by the ``preload`` test of the command processor
+testbench. With the condition negated, a program inside its window ends
+with ``ERR_PRELOAD`` and one past the window is loaded.
 
 .. list-table::
    :header-rows: 1
@@ -210,13 +214,6 @@ the shared machine.
      - ``rtl/tvt/snr_tvt.sv:378``
      - ``if (prog_apply) begin``
      - ``if (!(prog_apply)) begin``
-     - killed
-   * - 4
-     - cp
-     - control
-     - ``rtl/cp/snr_cp_seq.sv:236``
-     - ``if ((issue && (icls == job_class_e'(c))) || (reissue && (c == int'(CLS_TRAIN)))) begin``
-     - ``if ((issue && (icls != job_class_e'(c))) || (reissue && (c == int'(CLS_TRAIN)))) begin``
      - killed
    * - 6
      - gemm
@@ -284,7 +281,7 @@ the shared machine.
    * - 16
      - cp
      - data
-     - ``rtl/cp/snr_cp_seq.sv:221``
+     - ``rtl/cp/snr_cp_seq.sv:289``
      - ``assign index_q[u] = (owner_q == CLS_INFER) ? infer_index_q : train_index_q;``
      - ``assign index_q[u] = (owner_q != CLS_INFER) ? infer_index_q : train_index_q;``
      - killed
@@ -312,7 +309,7 @@ the shared machine.
    * - 22
      - dma
      - data
-     - ``rtl/dma/snr_dma_rd.sv:69``
+     - ``rtl/dma/snr_dma_rd.sv:70``
      - ``assign data_take = ar_free && track_in_ready && !ctl_valid && data_valid;``
      - ``assign data_take = ar_free || track_in_ready && !ctl_valid && data_valid;``
      - killed
@@ -354,7 +351,7 @@ the shared machine.
    * - 31
      - cp
      - data
-     - ``rtl/cp/snr_cp_ctx.sv:185``
+     - ``rtl/cp/snr_cp_ctx.sv:194``
      - ``hold_q       <= 1'b1;``
      - ``hold_q       <= 1'b0;``
      - killed
@@ -406,6 +403,13 @@ the shared machine.
      - ``rtl/vec/snr_vec_norm.sv:384``
      - ``assign last_valid = v_late[LOOK_LAT-1];``
      - ``assign last_valid = v_late[LOOK_LAT-2];``
+     - killed
+   * - 39
+     - cp
+     - control
+     - ``rtl/cp/snr_cp_job.sv:150``
+     - ``if (preload_ok) begin``
+     - ``if (!(preload_ok)) begin``
      - killed
 
 Every row names its test in the table: the unit testbench folder, or the
@@ -473,4 +477,10 @@ Rows that left the table
      - ``rtl/vec/snr_vec_norm.sv:369``
      - ``if (line_full) begin``
      - ``if (!(line_full)) begin``
+     - line gone
+   * - 4
+     - cp
+     - ``rtl/cp/snr_cp_seq.sv:237``
+     - ``if ((issue && (icls == job_class_e'(c))) || (reissue && (c == int'(CLS_TRAIN)))) begin``
+     - ``if ((issue && (icls != job_class_e'(c))) || (reissue && (c == int'(CLS_TRAIN)))) begin``
      - line gone
