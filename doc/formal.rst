@@ -34,10 +34,13 @@ its ``.sby`` file (10 to 40 minutes).
 Proofs
 ------
 
-Run times were measured on the shared 8-core build machine with two proofs at
-a time. The whole list took about 7 minutes before the scratchpad got its
-request slices. The spad times in the table were taken afterwards, with the
-machine's load average above 40, and are the longest of the list.
+Run times were measured in one ``make formal FORMAL_JOBS=2`` on the shared
+8-core build machine, beside a mutant run, a coverage run and two layout
+runs, with the load average between 11 and 22. The whole target took
+32 minutes (1,922 s), and every task passed. The scratchpad proofs and
+``cp_seq.prove`` are the longest of the list. ``cp_seq.prove`` comes after
+the scratchpad and table tasks in the list, so it started 22 minutes into
+the run and set its end.
 
 .. list-table::
    :header-rows: 1
@@ -58,7 +61,7 @@ machine's load average above 40, and are the longest of the list.
        2-bit data
      - abc pdr
      - unbounded
-     - 5 s, 18 s, 65 s
+     - 1 s, 5 s, 21 s
    * - ``rr_arb.n3_prove``, ``n10_prove``
      - ``snr_rr_arb``, 3 and 10 requesters
      - abc pdr
@@ -68,27 +71,28 @@ machine's load average above 40, and are the longest of the list.
      - ``snr_spad``, 2 KiB (16 banks of 2 rows), all 10 ports and slices
      - smtbmc, yices
      - unbounded, k-induction at depth 6
-     - 12 min
+     - 7 min
    * - ``spad.b0_prove``, ``b63_prove``
      - as above, watched byte 0 and byte 63
      - smtbmc, yices
      - unbounded, k-induction at depth 6
-     - 22 min (``b0``), 17 min (``b63``)
+     - 13 min (``b0``), 10 min (``b63``)
    * - ``tvt.prove``
      - ``snr_tvt``, full 64-entry table
      - smtbmc, bitwuzla
      - unbounded, k-induction at depth 3
-     - 2 to 4 min
+     - 5 min
    * - ``cp_seq.prove``
-     - ``snr_cp_seq``, 4 units, both classes
-     - smtbmc, yices
-     - unbounded, k-induction at depth 4
-     - 1 s
+     - ``snr_cp_seq`` with its ``snr_cp_dma_slot`` engine slots, all five
+       units, both classes
+     - abc pdr
+     - unbounded
+     - 10 min
    * - ``cp.prove``
      - ``snr_cp`` whole, every port free
      - smtbmc, yices
      - unbounded, k-induction at depth 3
-     - 10 s
+     - 16 s
 
 Each prove task has a cover task beside it (``fifo.d3_cover``,
 ``fifo_ram.d4_cover``,
@@ -98,9 +102,11 @@ wrapper within its depth (10 to 40 cycles). The covers show that the
 interesting cases happen under the assumptions: a followed element leaving a
 full queue, a requester passed over N-1 times, a checked read right after a
 write to the same byte, an inference read of an old pinned version, a flip of
-a dirty entry, an inference op issued while a training op runs, and a commit
-of a whole training job. ``tvt.cover`` runs on a copy of the package with
-``TT_ENTRIES`` set to 8, made in the work folder, because two table commands
+a dirty entry, an inference op with a wait mask issued while training ops
+are open and the reverse, a stopped training op recorded while inference ops
+are open, two records on the load engine, the store engine holding two ops
+of which one is training, and a commit of a whole training job.
+``tvt.cover`` runs on a copy of the package with ``TT_ENTRIES`` set to 8, made in the work folder, because two table commands
 at 64 entries take more than 45 cycles. The proof itself runs at 64. The same
 small table serves ``tvt.small_bmc``, a bounded run to depth 20 that is used
 only for the planted faults below. The table's own ``ENTRIES`` parameter is
@@ -189,21 +195,33 @@ Properties
   every command within 42 cycles (a command can wait for a scan that was
   taken in its own cycle).
 
-``snr_cp_seq``:
+``snr_cp_seq``, with its two DMA engine slots of two ops each:
 
-* For each class and unit, issued minus completed (modulo the 2-bit
-  counters) equals the number of ops of that class the unit holds, as
-  counted by the wrapper from the slot states and responses. It never
-  exceeds one, so completions never run ahead of issues.
-* An op leaves the program head only when its class is enabled, no op of its
-  class is open on any unit in its wait mask, and its unit is idle. A
-  training op leaves the head only when no stopped training op waits to be
-  sent again. Both classes never issue in one cycle.
-* ``seq_unit_busy[c][u]``, the input of the ``BUSY_c_u`` counter, is high
-  exactly from the cycle after an op handshake of class c on unit u to the
-  cycle of its response, both seen at the op port. Every presented op
-  carries the class of its slot, and a slot's training op register always
-  holds a training op, which the induction needs.
+* Against a reference queue per unit, built from the op handshakes and
+  responses, a GEMM, vector or optimizer slot holds at most one op and a
+  DMA engine at most two, counting an op that is being presented. The
+  engine's ``seq_slot_held`` equals the reference count.
+* For each class and unit, issued minus completed (modulo the counter
+  width) equals the ops of that class that the unit holds or is being
+  presented, so completions never run ahead of issues.
+  ``seq_unit_busy[c][u]`` is high exactly while unit u holds an op of
+  class c.
+* Every presented op carries the class of its slot, and a new training op
+  is presented only after a cycle with training issue enabled.
+* An op leaves the program head only when its class is enabled, its head
+  is a unit op, nothing is being presented to its unit, and no op of its
+  class is open on any unit of its wait mask. A training op leaves the head
+  only with inference issue off, no hold and no stopped training op
+  recorded. Both classes never pop in one cycle.
+* ``seq_class_stop`` follows the hold and the STOP of each class one cycle
+  later, and no engine ever gets the single-unit stop.
+* On each engine, a stopped training answer outside a training teardown
+  becomes a record that holds its ``start`` and ``ctx``. A new training op
+  always finds a free record, ``seq_slot_records`` equals the live records,
+  and a record goes out again oldest first in program order with exactly
+  the ``start`` and ``ctx`` of its stopped answer.
+* A single-unit slot's training op register always holds a training op,
+  which the proof needs to close.
 
 ``snr_cp``:
 
@@ -213,6 +231,7 @@ Properties
   idle, so no inference job starts (``cp_tt_pin``) during a drain or a flip.
 * The training and inference issue enables are never high together, which is
   the contract the ``snr_cp_seq`` proof assumes.
+* The load and store engines always see the same class stops.
 
 Assumptions
 -----------
@@ -245,12 +264,25 @@ it is checked.
      - ``snr_tvt_chk`` (``a_no_flip_at_write``) for the cycle of the dirty
        update only
    * - ``cp_seq``, ``cp``
-     - a unit answers only an op it has taken, and inference programs have
+     - a unit answers only an op it holds, and inference programs have
        no optimizer ops
-     - ``snr_cp_chk`` (``a_rsp_in_flight``, ``a_opt_training_only``)
+     - ``snr_cp_chk`` (``a_rsp_in_flight``, ``a_engine_rsp_held``,
+       ``a_opt_training_only``)
    * - ``cp_seq``
-     - the two classes are never enabled together
-     - the ``cp`` proof, ``snr_cp_chk`` (``a_one_class_issues``)
+     - a DMA engine answers ``stopped`` only for an op that was held while
+       its class stop was high, or that was held behind a failed op of its
+       class
+     - ``snr_cp_chk`` (``a_engine_stopped_after_stop``)
+   * - ``cp_seq``
+     - the two classes are never enabled together, training only without
+       hold and STOP, and a class never while it is stopped
+     - the ``cp`` proof, ``snr_cp_chk`` (``a_one_class_issues``,
+       ``a_train_held``)
+   * - ``cp_seq``
+     - a class that sees an op error is stopped from the next cycle until
+       it is quiet and, for training, nothing is recorded
+     - no assertion. The job enters ``JOB_STOP`` on an op error, and the
+       error tests of ``dv/unit/cp`` and ``dv/tb`` run that path
 
 The scratchpad proofs do not assume that a request is held until it is
 taken. A request may change or drop in any cycle, which covers more than the
@@ -287,7 +319,12 @@ slice added a cycle to every read. No bounded spad task reaches them yet.
 The other faults of that kind are also run against a bounded task that
 reaches them: ``tvt.small_bmc`` (the 8-entry table, depth 20) and
 ``cp.bmc`` (depth 24). Neither is part of ``make formal``. The whole target
-takes about 50 minutes, most of it in ``tvt.small_bmc``.
+took about 50 minutes when it was last run in full, most of it in
+``tvt.small_bmc``. After the sequencer was rewritten for the two DMA
+engines, only the three command processor rows were run again
+(``ROWS="18 19 20"``), with the results below. Row 18 now removes the wait
+mask term in front of ``head_room``, the name the slot room term took in
+that rewrite.
 
 .. list-table::
    :header-rows: 1
@@ -375,8 +412,9 @@ against ``snr_fifo``. These do not have one yet:
 * ``snr_tvt``: dirty bits rising only with a training write, no dirty bit
   after a commit or discard, no two valid entries overlapping, the exact
   ``bad`` result, the error code of every request, and the answer bounds.
-* ``snr_cp_seq``: the wait mask checked at issue, and no new training op
-  while a stopped one waits.
+* ``snr_cp_seq``: the wait mask checked at issue. The records, the engine
+  depth and the class stops have twins (``a_records_first``,
+  ``a_reissue_order``, ``a_engine_two_ops``, ``a_class_stop``).
 * Between units: no commit or discard while a training request is open at
   the table, and no pin while an inference request is open. The table proof
   assumes this.
@@ -397,9 +435,10 @@ What is left out
   prove that ``overlap`` is reported only for a real overlap, so a table
   that refused too much would pass.
 * The command processor proofs cover the sequencer alone and the commit and
-  pin rules of the whole unit. Preemption with resume from the recorded
-  index, the abort rules, the ring pointers and the registers are left to
-  simulation and to the protocol models.
+  pin rules of the whole unit. The sequencer proof shows that a record goes
+  out again with the index of its stopped answer, but not that the unit
+  resumes there. That, the abort rules, the ring pointers and the registers
+  are left to simulation and to the protocol models.
 * No proof spans two units. The contracts between them are the assumptions
   above, and the scratchpad's own requesters, the DMA, the GEMM and the
   vector unit have no proof here.
