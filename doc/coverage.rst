@@ -55,7 +55,7 @@ What is counted
   ``dv/coverage/exclusions.txt`` names each line by its text, and a row that
   no longer matches exactly one line, or has no reason, fails the check.
 
-We exclude only the ``default`` arms of seven state machines whose case
+We exclude only the ``default`` arms of six state machines whose case
 statement has an arm for every state the register can take.
 
 Cover points
@@ -77,32 +77,60 @@ and utilization figures themselves come only from ``make -C dv/tb perf``.
 Results
 -------
 
-The last clean run of ``make coverage`` on the shared 8-core machine, with
-four benches at a time, ended with 64 passed, 0 failed and the figures
-below.
+The last run was ``make coverage COVERAGE_JOBS=2`` with
+``COVERAGE_BUILD_JOBS=2``, on the tree with two DMA engines and the
+five-unit sequencer. It took 22 minutes (1,300 s) on the shared 8-core
+machine, beside the mutant and formal runs and two layout runs. The
+top-level bench alone took 19 minutes to build and run its 69 tests. All
+seven benches passed, and the target ended with 67 passed and 2 failed.
+Every line and branch figure meets the 90% target.
 
 ========  =============  ========  =============  ========
 unit      lines                    branches
 ========  =============  ========  =============  ========
-common    49 / 49        100.0%    37 / 38        97.4%
-cp        689 / 689      100.0%    242 / 246      98.4%
-dma       468 / 468      100.0%    192 / 194      99.0%
+common    79 / 79        100.0%    59 / 60        98.3%
+cp        888 / 888      100.0%    320 / 324      98.8%
+dma       529 / 529      100.0%    221 / 222      99.5%
 gemm      697 / 697      100.0%    247 / 250      98.8%
 opt       405 / 405      100.0%    136 / 136      100.0%
-spad      128 / 132      97.0%     44 / 44        100.0%
-tvt       213 / 213      100.0%    85 / 86        98.8%
-vec       1038 / 1038    100.0%    342 / 344      99.4%
-total     3687 / 3691    99.9%     1325 / 1338    99.0%
+spad      126 / 126      100.0%    44 / 44        100.0%
+tvt       213 / 213      100.0%    86 / 88        97.7%
+vec       1096 / 1096    100.0%    379 / 380      99.7%
+total     4033 / 4033    100.0%    1492 / 1504    99.2%
 ========  =============  ========  =============  ========
 
-All 46 rows of the cover-point list were hit, and all 123 cover statements
-in ``rtl/check``, among them the bank conflicts of the 45 pairs of
-scratchpad ports and the 6 pairs of busy units. The points not hit are
-printed by the target. At this run they were:
+Of the 51 rows of the cover-point list, 50 were hit, and 137 of the 138
+cover statements in ``rtl/check``. The two failed checks are the same
+point, ``c_load_infer_behind_train``, which no test reaches:
 
-* ``snr_spad_fence``: the four arms of the function that maps a unit to its
-  write port. Verilator counts the lines of a function called only in
-  constant expressions as not run.
+* The point needs the load engine to take an inference op while it still
+  holds a training op. Every read of the block uses one AXI ID, so read
+  data returns in request order. Training stops issuing as soon as the
+  inference ring is not empty, and the inference job's descriptor read,
+  and its program preload if it has one, are sent after the last burst of
+  the training load. By the time the inference job can present its first
+  load, the training load has all its data and only its last lines are on
+  their way to the scratchpad.
+* ``engines_held_load`` aims at the point. Its held training load waits
+  2,500 cycles for its read data, and the descriptor read of the inference
+  job waits behind that data in the same way.
+* The store side (``c_store_infer_behind_train``) is hit, because write
+  responses do not hold back reads.
+* The cover module is bound only into the top level, so the command
+  processor bench cannot show the point.
+* We tried a directed top-level case outside the suite: a 64-row training
+  load, a doorbell once it had sent eight bursts, and an inference job
+  without a preload whose program was already in the scratchpad. The last
+  training beat arrived at cycle 1,263, the descriptor beat at 1,267 and
+  the inference load's first address at 1,291, so the training load had
+  answered before the inference op could be taken. A test would have to
+  hold the DMA's scratchpad writes back for more than about 20 cycles at
+  that moment, and the top-level bench has no direct control of the
+  scratchpad.
+
+The point stays in the list and the target fails until a test reaches it or
+the design changes. The branch points not hit at this run were:
+
 * ``snr_ram_1r1w``: the write-mask arm of the macro model, which the
   testbenches do not build.
 * ``snr_cp_job``: a job that waits in ``JOB_SETUP`` for its context, and a
@@ -110,14 +138,13 @@ printed by the target. At this run they were:
   ``ERR_RD_RESP`` arm of the end check).
 * ``snr_cp_regs``: writes to ``TT_BASE0_HI`` and ``TT_BASE1_HI`` without
   byte lane 0.
-* ``snr_dma_op``: the table not ready for a request, and a footprint past
-  40 bits.
+* ``snr_dma_op``: a footprint past 40 bits.
 * ``snr_gemm_out`` and ``snr_gemm_slot``: the arms for output rows of two
   lines, which only INT32 rows of the large build need.
-* ``snr_tvt``: an absolute write request. The DMA refuses absolute stores
-  with ``ERR_BAD_OP`` before they reach the table, so this arm is reached
-  only by the table's own interface.
-* ``snr_vec_norm``: back-pressure on the rstd store.
+* ``snr_tvt``: an absolute write request, and a request for an entry past
+  the table's ``ENTRIES``. The DMA refuses absolute stores with
+  ``ERR_BAD_OP`` before they reach the table, and only the reduced layout
+  runs build a table with fewer than 64 entries.
 * ``snr_vec_walk``: an op whose start row is at or past its row count.
 
 What was run and what was not
