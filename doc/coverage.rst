@@ -123,7 +123,10 @@ point, ``c_load_infer_behind_train``, which no test reaches:
   without a preload whose program was already in the scratchpad. The last
   training beat arrived at cycle 1,263, the descriptor beat at 1,267 and
   the inference load's first address at 1,291, so the training load had
-  answered before the inference op could be taken. A test would have to
+  answered before the inference op could be taken. A second case rang the
+  inference doorbell 0 to 80 cycles (every second cycle) after the
+  training doorbell, with an 8-row training load and a read latency of 2
+  cycles, and did not reach the point either. A test would have to
   hold the DMA's scratchpad writes back for more than about 20 cycles at
   that moment, and the top-level bench has no direct control of the
   scratchpad.
