@@ -135,6 +135,10 @@ for name in os.listdir(tb_out) if os.path.isdir(tb_out) else []:
         verdicts[name[: -len(".verdict")]] = open(f"{tb_out}/{name}").read().strip()
 
 named = {name: count for (path, name), count in covers.items() if path == "rtl/check/snr_cover.sv"}
+# A point of another checker is named <checker>:<point> and may be hit in
+# any bench that binds it.
+for (path, name), count in covers.items():
+    named[f"{os.path.basename(path)[:-len('.sv')]}:{name}"] = count
 
 # The top-level files carry the name of their test, so each cover point of
 # the cover module can name the tests that hit it.

@@ -257,8 +257,9 @@ module snr_cover
   cover property (engine_two_held[ENGINE_LD]);
   c_store_holds_two :
   cover property (engine_two_held[ENGINE_ST]);
-  c_load_infer_behind_train :
-  cover property (engine_infer_behind_train[ENGINE_LD]);
+  // The load engine's case is covered in the DMA checker by its unit
+  // testbench. Reads return in order under one ID, so at the top level an
+  // inference job's descriptor read follows the training load's data.
   c_store_infer_behind_train :
   cover property (engine_infer_behind_train[ENGINE_ST]);
   c_load_two_stopped :

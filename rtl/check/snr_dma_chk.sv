@@ -463,6 +463,11 @@ module snr_dma_chk
     a_rsp_status :
     assert property (rsp_valid |-> rsp.status != rsp_status_e'(2'd3));
 
+    // An inference op taken while a training op is still held
+    logic infer_behind_train;
+    assign infer_behind_train = accept && (op.cls == CLS_INFER) && (held_q == 2'd1) && !rsp_valid &&
+        (cls_q[head] == CLS_TRAIN);
+
     c_two_held :
     cover property (held_q == 2'd2);
     c_stopped :
@@ -471,6 +476,14 @@ module snr_dma_chk
     logic unused_engine;
     assign unused_engine = ^{ended, start_q[0], start_q[1], rsp.ctx, rsp.sat, op, issuing};
   end
+
+  // The top level reaches the load case only through the scratchpad write
+  // drain, because reads return in order and an inference job's descriptor
+  // read follows the training load's data, so the unit testbench covers it.
+  c_load_infer_behind_train :
+  cover property (g_engine[0].infer_behind_train);
+  c_store_infer_behind_train :
+  cover property (g_engine[1].infer_behind_train);
 
   // Bursts owed to the records never exceed the bursts in flight.
   localparam int unsigned SUM_W = BURST_COUNT_W + 2;
