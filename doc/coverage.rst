@@ -77,12 +77,11 @@ and utilization figures themselves come only from ``make -C dv/tb perf``.
 Results
 -------
 
-The last run was ``make coverage COVERAGE_JOBS=2`` with
-``COVERAGE_BUILD_JOBS=2``, on the tree with two DMA engines and the
-five-unit sequencer. It took 22 minutes (1,300 s) on the shared 8-core
-machine, beside the mutant and formal runs and two layout runs. The
-top-level bench alone took 19 minutes to build and run its 69 tests. All
-seven benches passed, and the target ended with 67 passed and 2 failed.
+The last run was the coverage step of ``.ci/run`` (``make coverage`` with
+two coverage jobs and four build jobs on the 8-core machine), on a clean
+clone of the tree with two DMA engines and the five-unit sequencer. It took
+504 s beside two layout runs, a synthesis and the large testbench build. All
+seven benches passed and the target ended with 69 passed and 0 failed.
 Every line and branch figure meets the 90% target.
 
 ========  =============  ========  =============  ========
@@ -99,40 +98,40 @@ vec       1096 / 1096    100.0%    379 / 380      99.7%
 total     4033 / 4033    100.0%    1492 / 1504    99.2%
 ========  =============  ========  =============  ========
 
-Of the 51 rows of the cover-point list, 50 were hit, and 137 of the 138
-cover statements in ``rtl/check``. The two failed checks are the same
-point, ``c_load_infer_behind_train``, which no test reaches:
+All 51 rows of the cover-point list were hit, and all 139 cover statements
+in ``rtl/check``.
 
-* The point needs the load engine to take an inference op while it still
-  holds a training op. Every read of the block uses one AXI ID, so read
-  data returns in request order. Training stops issuing as soon as the
-  inference ring is not empty, and the inference job's descriptor read,
-  and its program preload if it has one, are sent after the last burst of
-  the training load. By the time the inference job can present its first
-  load, the training load has all its data and only its last lines are on
-  their way to the scratchpad.
-* ``engines_held_load`` aims at the point. Its held training load waits
+A row may name a cover statement of another checker as
+``<checker>:<point>``, which any bench that binds the checker can hit. One
+row uses it. An inference op taken by the load engine while it still holds
+a training op is shown by ``c_load_infer_behind_train`` of the DMA checker,
+which the DMA unit testbench hits (``stop_class`` holds back a training
+load's read data and presents an inference load behind it). The top level
+does not reach this case:
+
+* Every read of the block uses one AXI ID, so read data returns in request
+  order. Training stops issuing as soon as the inference ring is not
+  empty, and the inference job's descriptor read, and its program preload
+  if it has one, are sent after the last burst of the training load. By
+  the time the inference job can present its first load, the training
+  load has all its data and only its last lines are on their way to the
+  scratchpad.
+* ``engines_held_load`` aims at the case. Its held training load waits
   2,500 cycles for its read data, and the descriptor read of the inference
   job waits behind that data in the same way.
-* The store side (``c_store_infer_behind_train``) is hit, because write
-  responses do not hold back reads.
-* The cover module is bound only into the top level, so the command
-  processor bench cannot show the point.
-* We tried a directed top-level case outside the suite: a 64-row training
-  load, a doorbell once it had sent eight bursts, and an inference job
-  without a preload whose program was already in the scratchpad. The last
-  training beat arrived at cycle 1,263, the descriptor beat at 1,267 and
-  the inference load's first address at 1,291, so the training load had
-  answered before the inference op could be taken. A second case rang the
-  inference doorbell 0 to 80 cycles (every second cycle) after the
-  training doorbell, with an 8-row training load and a read latency of 2
-  cycles, and did not reach the point either. A test would have to
-  hold the DMA's scratchpad writes back for more than about 20 cycles at
-  that moment, and the top-level bench has no direct control of the
-  scratchpad.
+* We tried two directed top-level cases outside the suite: a 64-row
+  training load with the inference doorbell after eight bursts and an
+  inference program already in the scratchpad (the inference load's first
+  address came 24 cycles after the last training beat), and the inference
+  doorbell swept 0 to 80 cycles after the training doorbell with a read
+  latency of 2 cycles. Neither reached it. A test would have to hold the
+  DMA's scratchpad writes back for more than about 20 cycles at that
+  moment.
 
-The point stays in the list and the target fails until a test reaches it or
-the design changes. The branch points not hit at this run were:
+The store side (``c_store_infer_behind_train`` of the cover module) is hit
+at the top level, because write responses do not hold back reads.
+
+The branch points not hit at this run were:
 
 * ``snr_ram_1r1w``: the write-mask arm of the macro model, which the
   testbenches do not build.
