@@ -131,27 +131,29 @@ mutants, formal and coverage.
 | array utilization, 512 x 512 x 512, A x B^T (INT16 x INT8) | at least 85% | 95.6% | `make perf` |
 | array utilization, 512 x 512 x 512, A^T x B (INT16, INT32 out) | at least 85% | 99.4% | `make perf` |
 | array utilization, 512 x 512 x 64 (K = 2 x ARRAY), A^T x B, INT32 out | full rate from K = 2 x ARRAY | 96.1% | `make perf` |
-| first inference DMA after its doorbell, training GEMM with K = 4,096 in flight | within 5,000 cycles | 115 cycles | `make perf` |
-| the same, doorbell during the shadow write-back | within 5,000 cycles | 327 cycles | `make perf` |
-| the same, doorbell around the commit flip (nine times) | within 5,000 cycles | 326 cycles at worst | `make perf` |
-| DMA, long contiguous loads and stores, memory latency 50 and 200 cycles | near 16 bytes a cycle | 15.9 and 15.6 bytes a cycle both ways | `make perf` |
-| DMA, 2-D moves with rows of 64 B, 256 B and 4 KB, latency 50 | near 16 bytes a cycle | 15.9 bytes a cycle, all row sizes, both ways | `make perf` |
+| first inference DMA after its doorbell, training GEMM with K = 4,096 in flight | within 5,000 cycles | 99 cycles | `make perf` |
+| the same, doorbell during the shadow write-back | within 5,000 cycles | 121 cycles | `make perf` |
+| the same, doorbell around the commit flip (nine times) | within 5,000 cycles | 153 cycles at worst | `make perf` |
+| DMA, long contiguous loads and stores, memory latency 50 and 200 cycles | near 16 bytes a cycle | loads 15.87 and 15.59, stores 15.86 and 15.58 bytes a cycle | `make perf` |
+| DMA, 2-D moves with rows of 64 B, 256 B and 4 KB, latency 50 | near 16 bytes a cycle | 15.87 (loads) and 15.86 (stores) bytes a cycle, all row sizes | `make perf` |
 | DMA, 2-D moves with rows of 64 B, latency 200 | what 16 bursts cover (5.12 bytes a cycle) | 4.96 (loads), 4.93 (stores) | `make perf` |
-| DMA, loads and stores at the same time | 16 bytes a cycle each way | 15.9 bytes a cycle in all (see known issues) | `make perf` |
-| DMA, 16 ops of 4 KB one after another, latency 50 and 200 | near 16 bytes a cycle | 12.8 and 8.7 bytes a cycle (see known issues) | `make perf` |
+| DMA, a load and a store at the same time, latency 50 and 200 | 16 bytes a cycle each way | loads 15.87 and 15.59, stores 15.86 and 15.58 bytes a cycle, both at once | `make perf` (`perf_dma_both`) |
+| the same beside a 256^3 GEMM | 16 bytes a cycle each way | loads 15.87 and 15.59, stores 15.86 and 15.57 bytes a cycle | `make perf` (`perf_dma_beside_gemm`) |
+| DMA, 16 ops of 4 KB one after another, latency 50 and 200 | near 16 bytes a cycle | loads 15.75 and 15.20, stores 15.73 and 15.18 bytes a cycle (12.8 and 8.7 with one DMA unit) | `make perf` |
 | optimizer update and accumulate, cycles per 32-element group | about 8 | 8.00 in steady state | `make perf` |
 | vector unit, cycles per element over one chunk a cycle, ops of 128 rows of 64, 128 and 256 elements, small build | within 10% of one chunk a cycle | softmax 1.007, 1.004, 1.002; softmax backward 1.011, 1.006, 1.003; LayerNorm 1.008, 1.004, 1.002; LayerNorm backward 1.012, 1.006, 1.003 | `make test` (`dv/unit/vec`, `row_rates`) |
 | the same, large build | within 10% of one chunk a cycle | softmax 1.061, 1.018, 1.007; softmax backward 1.062, 1.023, 1.011; LayerNorm 1.062, 1.021, 1.013; LayerNorm backward 1.671, 1.585, 1.543 (see known issues) | `make test` (`dv/unit/vec`, `row_rates`) |
-| cycles of one reference-layer step, large build | no figure in the requirements; the array's own busy time, about 0.7 M, is the floor | 1.55 M cycles (1.63 M before this release's unit changes, 2.46 M before the step program overlapped its units), MAC-active 36.4%, DMA busy 79.8% | `make train20` |
+| the same in the whole block, large build | within 10% of one chunk a cycle | softmax 1.062, 1.018, 1.008; softmax backward 1.063, 1.024, 1.012; LayerNorm 1.063, 1.021, 1.013; LayerNorm backward 1.680, 1.595, 1.552; `perf_vec` fails on LayerNorm backward (see known issues) | `make perf` (`perf_vec`) |
+| cycles of one reference-layer step, large build | no figure in the requirements; the array's own busy time, about 0.7 M, is the floor | 1.34 M cycles (1.55 M with one DMA unit, 2.46 M before the step program overlapped its units), MAC-active 42.0%, load engine busy 62.8%, store engine 28.6%, vector unit 32.8% | `make train20` (first step) |
 | one step's gradients against NumPy float64, every trainable tensor | at most 2^-7 normalized error | 2^-8.97 at worst (model) | `make grad` |
 | one training step of the mini case (T = 32, D = 64) on the RTL | bit for bit with the model | matches | `make test` (`step_mini`) |
 | twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | 20 of 20 steps match, loss down 41.6%, inference first load 101 to 400 cycles after its doorbell | `make train20` |
 | random top-level programs of both classes with preemption, aborts, bus errors, configuration writes and reset, small build | every run matches the model | 50 of 50 runs (5 tests, seeds 1 to 10) | `make soak SEEDS=10` |
 | the same, large build | every run matches the model | 30 of 30 runs (5 tests, seeds 1 to 6) | `make soak BUILD=large SEEDS=6` |
-| RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 99.9% lines, 99.1% branches, 123 of 123 cover statements hit | `make coverage` |
+| RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 100.0% lines, 99.2% branches, 51 of 51 cover-point rows, 139 of 139 cover statements hit | `make coverage` |
 | mutants | every one caught, at most two waived | 27 killed, 3 proved equivalent, none waived | `make mutants` |
-| formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 18 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
-| small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,251.7 ps, 1,270,030 cells, 150,204 flops (+577.9 ps before the scratchpad request slices) | `make synth-small` |
+| formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 22 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
+| small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,103.6 ps, 1,335,435 cells, 159,769 flops, 61 macros (worst path from `m_axi_arready` into the DMA control engine) | `make synth-small` |
 | large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +916.7 ps, 4,996,503 cells, 464,434 flops (+707.9 ps before the scratchpad request slices) | `make synth-large` |
 | gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after | `make gate-reset` |
 | gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 (GEMM, vector, optimizer and commit ops, 8,280 cycles) | `make gate-test` |
@@ -176,32 +178,26 @@ build's parameters or at the reduced sizes given in
 
 ## Known issues
 
-- A reference-layer step takes 1.55 million cycles on the large build,
-  against about 0.7 million cycles of array work. The DMA sets it: a step
-  moves 15.2 MB (9.0 MB of it activations spilled to memory and read back)
-  at about 12.3 bytes per DMA busy cycle. The step and the twenty-step run
-  were measured on the tree before the flop arrays moved onto register-file
-  macros and the two vector path fixes, which keep every cycle count of the
-  unit and top-level tests.
-- The command processor gives the DMA one op at a time and a store answers
-  only at its last write response, so a load and a store never overlap
-  (15.9 bytes a cycle in all instead of 16 each way) and each op waits out
-  one memory latency (16 ops of 4 KB: 12.8 bytes a cycle at a latency of 50,
-  8.7 at 200). `perf_dma_load`, `perf_dma_store` and `perf_dma_both` fail
-  their bound in `make perf` on these cases. A second DMA op slot, or
-  separate load and store units in the wait mask, would need an
-  architecture change and its review.
-- LayerNorm backward in the large build runs at 1.54 to 1.67 times one
+- A reference-layer step takes 1.34 million cycles on the large build
+  (the first step of `make train20`), against about 0.7 million cycles of
+  array work. No one unit sets it: the load engine is busy 62.8% of the
+  step, the GEMM 51.8%, the vector unit 32.8% and the store engine 28.6%,
+  and about 80% of each unit's busy time overlaps another unit's. Loads
+  move 12.7 bytes and stores 11.8 bytes per busy cycle of their engine.
+  The step program's cost model puts 44% of the
+  critical path in the GEMM, 28% in the vector unit, 23% in loads and 5% in
+  stores.
+- LayerNorm backward in the large build runs at 1.54 to 1.68 times one
   chunk a cycle on rows of 64 to 256 elements, against the 10% of the
   target. Its two passes read `dy`, `gamma` and `xhat`, 1.5 lines a cycle
   for INT16 rows, through the one read port. A second read port or gamma
   held for a whole row would be an architecture change. `perf_vec` of
-  `make perf` checks the target on the large build and is expected to fail
-  on this op. `make perf` was not run on this tree.
+  `make perf` checks the target on the large build and fails on this op
+  (1.680, 1.595 and 1.552), and only on it.
 - LayerNorm forward's last pass still reads 1.5 lines a cycle. Its lines
   are fetched during the two passes before it, which brings the op to 0.83
   lines a cycle on average, but the last phase of an op is read-bound. The
-  vector share of a reference step was not measured on this tree.
+  vector unit is busy 32.8% of a reference step.
 - A stop reaches the vector unit only at the start of a group of four rows,
   and up to three groups and one more started by the read side finish
   first, about 9,000 cycles for rows of 1,024 elements of LayerNorm in the
@@ -211,18 +207,21 @@ build's parameters or at the reduced sizes given in
   4 KB split is sent whole.
 - The large build is timed with the PE, requantizer, column accumulator,
   vector lane and bank controller as Liberty models, because OpenSTA needs
-  about 17 GB to link it flat. It has never been timed flat, and its timing
-  report names only the ten worst paths, all from one configuration bit.
+  about 17 GB to link it flat. It has never been timed flat, because the
+  build machine was never free of other work for it.
 - The vector unit's read response queue, the large build's GEMM operand
   FIFOs and its corner-turn block now sit on register-file macros. Their
   macro side is simulated in the GEMM and vector unit testbenches and in
   three top-level tests of the small build (`MACROS=1`), and neither whole
   build was synthesized again with them. Counted with its placement halo, the vector
   unit's queue saves no area over its flops.
-- Area fell less than hoped. The small build went from 1,299,208 to
-  1,269,725 cells and from 155,325 to 150,211 flops: the array lost a third
-  of its flops and the optimizer a quarter, but the vector unit's per-row
-  scalar slots and the scratchpad request slices added cells.
+- Area fell less than hoped, and the two DMA engines added some back. The
+  small build went from 1,299,208 to 1,269,725 cells and from 155,325 to
+  150,211 flops with the flop enables and macros of the array and the
+  optimizer, and is 1,335,435 cells and 159,769 flops with the two engines:
+  the DMA grew from 62,027 to 81,885 cells (two op front ends) and the
+  command processor from 71,134 to 93,752 (two ops and two records in each
+  engine slot).
 - Layout: 23 of the 59 runs of `PNR_RUNS` pass on this tree. The runs of
   `snr_cp_stats`, `snr_cp_regs` and `snr_cp_ctx` passed before the
   statistics set changed them and are not counted, and the vector unit's
@@ -269,17 +268,26 @@ build's parameters or at the reduced sizes given in
   `make soak SEEDS=10`, 8 in 120 runs of seeds 11 to 40) and `ERR_INFO`
   with two allowed values (none, and 2 in those 120 runs).
 - The random tests ran on the large build at six seeds only (30 runs,
-  `make soak BUILD=large SEEDS=6`), because its testbench takes over half an
-  hour to compile and each run two to four minutes. CI runs them on the
-  small build.
+  `make soak BUILD=large SEEDS=6`), on the design before the two DMA
+  engines, because its testbench takes over half an hour to compile and
+  each run two to four minutes. They were not run on the large build of
+  this tree. CI runs them on the small build.
 - The DMA store's line queue covers 32 cycles of scratchpad read latency,
   and bank conflicts can stretch a read to about 41, so a store runs below
   16 bytes a cycle while heavy conflicts last.
-- The statistics set of `doc/interface.rst` (27 counters, the program
-  context registers, `STATS_FREEZE` and `INFER_LATENCY_MAX`) replaced the
-  units' own busy and byte counters. The `make perf` and `make train20`
-  figures above were measured before that, from the units' busy signals,
-  and were not measured again with the `BUSY` counters.
+- The reference model checks each job's program for ops that may run at
+  once by the wait rule and touch a common scratchpad line or memory byte,
+  and fails such a test. It checks one job at a time, so a training store
+  and an inference load of the same scratch memory could race unseen.
+- A training op that saw its class stop while it was held, but had already
+  sent every burst, finishes as specified, and until it answers the command
+  processor sends no new or recorded training op to that engine. With slow
+  write responses (2,500 cycles in the tests) the engine's next training op
+  waits that long.
+- The per-row math of the vector unit loads its data stages only with a
+  valid row, but the function lookup inside it (`snr_vec_look` with its
+  index and multiplier stages) has no valid chain and loads every cycle.
+- The step program's figures come from the first step of `make train20`.
 
 ## Documents
 
