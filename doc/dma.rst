@@ -450,41 +450,36 @@ processor takes between two ops are not counted. The bound is what 16
 bursts of the case's size carry over the latency, at most 16 bytes a
 cycle.
 
-``make perf`` itself was not run, because it builds the large testbench.
-The two-engine figures come from ``perf_dma_load`` and ``perf_dma_store``
-run one by one on the small-build testbench (``snr_tb --test
-perf_dma_load``), and the single-engine figures from the same tests on the
-design before the split. The DMA, its scratchpad ports and the scratchpad
-latency are the same in both builds.
+The figures below come from one ``make perf`` run of the large build at
+seed 1 (``perf_dma_load``, ``perf_dma_store`` and ``perf_dma_both``). Those
+in parentheses are from the same tests on the design with one DMA unit,
+which took its next op only after it had answered, so a 4 KiB op lost one
+memory latency.
 
 =================  =======  =============  =============  ===========
 case               latency  load           store          16-burst
                                                           bound
 =================  =======  =============  =============  ===========
-contiguous         50       15.75          15.73          16.00
-rows of 64 B       50       15.75          15.73          16.00
-rows of 256 B      50       15.75          15.73          16.00
-rows of 4 KB       50       15.75          15.73          16.00
+contiguous         50       15.87          15.86          16.00
+rows of 64 B       50       15.87          15.86          16.00
+rows of 256 B      50       15.87          15.86          16.00
+rows of 4 KB       50       15.87          15.86          16.00
 16 ops of 4 KB     50       15.75 (12.84)  15.73 (12.64)  16.00
-contiguous         200      15.20          15.18          16.00
-rows of 64 B       200      4.94           4.92           5.12
-rows of 256 B      200      15.20          15.18          16.00
-rows of 4 KB       200      15.20          15.18          16.00
+contiguous         200      15.59          15.58          16.00
+rows of 64 B       200      4.96           4.93           5.12
+rows of 256 B      200      15.59          15.58          16.00
+rows of 4 KB       200      15.59          15.58          16.00
 16 ops of 4 KB     200      15.20 (8.73)   15.18 (8.64)   16.00
 =================  =======  =============  =============  ===========
 
-Figures are bytes a cycle. Figures in parentheses are those of the single
-DMA, which took its next op only after it had answered, so a 4 KiB op lost
-one memory latency. Every other case gave the same figure within 0.02
-before the split.
-
-``perf_dma_both`` runs a load and an independent store in one job with no
-wait between them. It fails on the two engines (15.73 bytes a cycle at a
-latency of 50 against its bound of 28.8), because it divides the payload of
-both directions by the sum of the two engines' ``BUSY`` counters, which
-count the same cycles twice once the two run at once. The unit figures
-under "Timing" show both directions near 16 bytes a cycle at once.
-``perf_dma_beside_gemm`` was not run.
+Figures are bytes a cycle. ``perf_dma_both`` runs every case with a load
+and an independent store in one job and no wait bit between them, and
+measures each direction over its own engine's ``BUSY`` cycles. Both
+directions gave the figures of the table at once, within 0.01 (the store of
+16 ops of 4 KB at a latency of 50: 15.72), so the AXI port carries about
+31.7 bytes a cycle. ``perf_dma_beside_gemm`` runs a load and a store beside
+a 256 x 256 x 256 GEMM: 15.87 and 15.86 bytes a cycle at a latency of 50,
+15.59 and 15.57 at 200.
 
 What the figures show:
 

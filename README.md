@@ -137,7 +137,7 @@ mutants, formal and coverage.
 | DMA, long contiguous loads and stores, memory latency 50 and 200 cycles | near 16 bytes a cycle | loads 15.87 and 15.59, stores 15.86 and 15.58 bytes a cycle | `make perf` |
 | DMA, 2-D moves with rows of 64 B, 256 B and 4 KB, latency 50 | near 16 bytes a cycle | 15.87 (loads) and 15.86 (stores) bytes a cycle, all row sizes | `make perf` |
 | DMA, 2-D moves with rows of 64 B, latency 200 | what 16 bursts cover (5.12 bytes a cycle) | 4.96 (loads), 4.93 (stores) | `make perf` |
-| DMA, a load and a store at the same time, latency 50 and 200 | 16 bytes a cycle each way | loads 15.87 and 15.59, stores 15.86 and 15.58 bytes a cycle, both at once | `make perf` (`perf_dma_both`) |
+| DMA, a load and a store at the same time, latency 50 and 200 | 16 bytes a cycle each way | loads 15.87 and 15.59, stores 15.86 and 15.57 bytes a cycle, both at once | `make perf` (`perf_dma_both`) |
 | the same beside a 256^3 GEMM | 16 bytes a cycle each way | loads 15.87 and 15.59, stores 15.86 and 15.57 bytes a cycle | `make perf` (`perf_dma_beside_gemm`) |
 | DMA, 16 ops of 4 KB one after another, latency 50 and 200 | near 16 bytes a cycle | loads 15.75 and 15.20, stores 15.73 and 15.18 bytes a cycle (12.8 and 8.7 with one DMA unit) | `make perf` |
 | optimizer update and accumulate, cycles per 32-element group | about 8 | 8.00 in steady state | `make perf` |
