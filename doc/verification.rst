@@ -1006,27 +1006,27 @@ in the small group.
 Measured results
 ----------------
 
-One ``make -C dv/tb perf`` run of the large build at seed 1 gave the
-figures below. Cycles of the op are the GEMM busy cycles from the
-statistics. That run counted the GEMM's own busy signal. The perf tests now
-read the ``BUSY`` counters of the command processor, which also count the
-cycles until the answer leaves the write fence, and ``make perf`` has not
-been run with them.
+One ``make perf`` run of the large build at seed 1, on the design with two
+DMA engines, gave the figures below. Cycles of the op are the GEMM's
+``BUSY`` cycles from the statistics, which count until the answer leaves the
+write fence. Twelve of the thirteen perf tests passed. ``perf_vec`` failed
+on LayerNorm backward only, as the README lists, and the DMA figures are in
+``doc/dma.rst``.
 
 =================================  ==============  ==============  ===========
 GEMM 512 x 512 x 512               cycles of op    MAC-active      utilization
 =================================  ==============  ==============  ===========
-A x B, INT16 x INT8                136,992         131,072         95.7%
-A x B^T, INT16 x INT8              136,985         131,072         95.7%
-A^T x B, INT16 x INT16 to INT32    131,780         131,072         99.5%
+A x B, INT16 x INT8                136,892         131,072         95.7%
+A x B^T, INT16 x INT8              137,061         131,072         95.6%
+A^T x B, INT16 x INT16 to INT32    131,897         131,072         99.4%
 =================================  ==============  ==============  ===========
 
 ==========================================  ==============================
 inference doorbell lands                    first data burst after it
 ==========================================  ==============================
-during a training GEMM of K = 4,096         124 cycles
-during a 256 KiB shadow write-back          316 cycles
-at nine offsets around the commit flip      305 cycles at worst
+during a training GEMM of K = 4,096         99 cycles
+during a 256 KiB shadow write-back          121 cycles
+at nine offsets around the commit flip      153 cycles at worst
 ==========================================  ==============================
 
 Of the nine doorbells around the flip, six jobs pinned the old version and
