@@ -165,26 +165,35 @@ timed in the routed check.
 Synthesis
 ---------
 
-Both builds were synthesized, each from a clean folder, from the tree of
-this release before the flop arrays described above moved onto
-register-file macros. The module syntheses of that change are in its own
-section, and neither whole build was synthesized again after it:
+The small build was synthesized from a clean folder on the release tree,
+with the flop arrays on register-file macros and the two DMA engines. The
+large build's row is from the tree before both changes:
 
 ==========  ==========  =======  ======  ============  ========  ========  =======
 run         cells       flops    macros  area (um2)    WNS (ps)  TNS (ps)  failing
 ==========  ==========  =======  ======  ============  ========  ========  =======
-``small``   1,270,030   150,204  49      284,570       +1,251.7  0         0
+``small``   1,335,435   159,769  61      294,731       +1,103.6  0         0
 ``large``   4,996,503   464,434  308     1,455,049     +916.7    0         0
 ==========  ==========  =======  ======  ============  ========  ========  =======
 
 Slack is at WC with ideal clocks and no wire load, before any buffering.
 Area counts the macros. The rows come from ``make synth-small`` and
-``make synth-large``. The small build has 42 ``fakeram7_256x256`` and 7
-``fakeregfile_32x46``, and the large one 290 ``fakeram7_256x256`` and 18
-``fakeregfile_64x64``. On a machine shared with layouts and other builds,
-flow synthesis took 59 minutes for the small build (16 of them in ABC, with
-1.7 GB at most) and 32 minutes for the large one (2.3 GB at most), and
-timing took 6 and 5 minutes (3.7 GB for the large build).
+``make synth-large``. The small build of the release has 42
+``fakeram7_256x256`` and 19 ``fakeregfile_32x46`` (7 for the GEMM output
+skid and 12 for the vector read queue), and the large one 290
+``fakeram7_256x256`` and 18 ``fakeregfile_64x64``.
+On a machine shared with layouts and other builds, flow synthesis took 65
+minutes for the small build of the release (29 of them in ABC, with 1.8 GB
+at most), and 32 minutes for the large one (2.3 GB at most) on the earlier
+tree. Timing took 6 and 5 minutes (3.7 GB for the large build).
+
+The RTL of ``snr_npu_top`` holds only instances and wiring. Synthesis
+flattens the write fence and the reset synchronizer into it, because both
+are below the size at which hierarchy is kept. Its flops count under
+``u_fence`` and ``u_reset_sync``, and the 2,204 cells without a flop that
+carry no instance name count as the top level. They can only come from
+those two children, which are laid out in runs of their own
+(``small.snr_spad_fence``, ``small.snr_reset_sync``).
 
 Earlier runs, for comparison:
 
@@ -232,36 +241,61 @@ unit                      small               large
 ------------------------  ------------------  ------------------
 \                         cells      flops    cells      flops
 ========================  =========  =======  =========  =======
-``u_vec``                 350,933    41,525   969,198    103,393
-``u_vec/g_lane[*]``       195,532    18,692   781,712    74,784
-``u_gemm/u_array``        249,971    17,977   3,062,262  241,101
-``u_gemm/u_stager``       48,607     7,740    207,757    36,882
-``u_gemm/u_ctl``          14,302     1,174    13,366     1,158
-``u_opt``                 192,344    16,687   192,134    16,687
-``u_opt/g_lane[*]``       135,228    6,492    134,800    6,492
-``u_spad``                215,032    34,596   352,445    34,708
-``u_spad/g_bank[*]``      137,968    26,480   274,960    26,592
-``u_cp``                  70,651     11,790   70,718     11,790
-``u_dma``                 62,444     9,973    62,883     9,973
-``u_tvt``                 52,601     8,018    52,601     8,018
-``u_fence``               722        722      722        722
-top level                 12,421     0        12,415     0
+``u_vec``                 383,636    45,657   969,198    103,393
+``u_vec/g_lane[*]``       194,764    18,708   781,712    74,784
+``u_gemm/u_array``        250,437    17,977   3,062,262  241,101
+``u_gemm/u_stager``       48,037     7,740    207,757    36,882
+``u_gemm/u_ctl``          14,173     1,174    13,366     1,158
+``u_opt``                 192,083    16,687   192,134    16,687
+``u_opt/g_lane[*]``       134,956    6,492    134,800    6,492
+``u_spad``                215,224    34,596   352,445    34,708
+``u_spad/g_bank[*]``      138,160    26,480   274,960    26,592
+``u_cp``                  93,752     15,838   70,718     11,790
+``u_cp/u_seq``            35,414     6,604
+``u_dma``                 81,885     11,198   62,883     9,973
+``u_dma/u_load_op``       15,002     900
+``u_dma/u_store_op``      14,835     910
+``u_dma/u_rd``            19,294     3,628
+``u_dma/u_wr``            27,892     5,308
+``u_tvt``                 53,120     8,018    52,601     8,018
+``u_fence``               882        882      722        722
+top level                 2,204      0        12,415     0
 ========================  =========  =======  =========  =======
 
+The small column is the release tree and the large one the earlier tree.
+Against the small run before them, the two DMA engines and the command
+processor's engine slots added 19,441 and 23,101 cells, and the vector
+unit's changes since then (the phase order with its pipelined per-row math,
+and the read queue on macros) added 32,703.
 Against the large run before the slices, the array lost 32,637 flops to the
 register-file skid and the direct enables but gained 85,000 cells, the
 optimizer lost 32,000 cells, and the bank controllers lost 38,000 cells.
 
-The worst setup paths at WC, one per pair of start and end signals:
+The timing script groups every register by the unit it lies in and
+reports the worst setup path ending in each unit. On the small build of
+the release, at WC:
 
-==========  =====================================================================
-slack (ps)  small build
-==========  =====================================================================
-+1,251.7    ``u_cp/g_class[0].u_ctx/u_op_fifo.rd_ptr_q`` to ``u_cp/u_seq/g_slot[*].train_op_q``
-+1,251.8    ``u_cp/g_class[0].u_ctx/u_op_fifo.rd_ptr_q`` to ``u_cp/u_seq/seq_op``
-+1,274.9    ``m_axi_arready`` to ``u_dma.u_ctl.addr_q``
-+1,319.7    ``u_opt/g_read[0].u_line_fifo.rd_ptr_q`` to ``u_opt/g_lane[*].u_lane/u_mul_gscale/hh_s1_q``
-==========  =====================================================================
+=================  ==========  ==============================================================
+unit               slack (ps)  path
+=================  ==========  ==============================================================
+``u_dma``          +1,103.6    ``m_axi_arready`` to ``u_dma/u_ctl.addr_q``
+``u_cp``           +1,165.9    ``u_cp/g_class[1].u_ctx/u_op_fifo.rd_ptr_q`` to the load
+                               engine slot's ``train_op_q``
+``u_opt``          +1,320.7    ``u_opt/g_read[0].u_line_fifo.rd_ptr_q`` to the lane
+                               multiplier's ``hh_s1_q``
+``u_vec``          +1,452.9    ``g_lane[0].u_lane/side_q`` to ``rb_s9``
+``u_gemm``         +1,497.6    ``u_gemm.u_ctl/ctl_cfg`` to the requantizer's ``part1_q``
+``u_tvt``          +1,755.5    ``u_cp/g_class[0].u_ctx/u_op_fifo.rd_ptr_q`` to
+                               ``u_tvt/tt_cp_dirty``
+``u_spad``         +1,758.7    ``g_bank[8].u_bank/acc_merge_q`` to the command processor
+                               port's slice request
+``u_fence``        +2,563.1    the DMA write slice's count to the load engine's answer queue
+``u_reset_sync``   +2,945.8    within the synchronizer
+=================  ==========  ==============================================================
+
+The run's list of the worst path per pair of start and end signals came
+out empty on this netlist, while the same script filled it on a small
+module (``make synth-small.snr_rr_arb``). We did not find why.
 
 ==========  =====================================================================
 slack (ps)  large build
