@@ -119,6 +119,15 @@ DmaOp random_op(Bench& b, const Layout& layout, unsigned max_rows, unsigned max_
   return op;
 }
 
+// Compares what an op wrote, memory rows or scratchpad lines, with the reference.
+void compare_destination(Bench& b, const DmaOp& op, uint64_t addr, const char* what) {
+  if (op.store()) {
+    for (const auto& range : RefDma::mem_ranges(op, addr)) b.compare_mem_range(range.first, range.second, what);
+  } else {
+    b.compare_spad(RefDma::spad_lines(op), what);
+  }
+}
+
 // Runs one op to its end and checks the answer, the bursts and the data.
 void run_checked(Bench& b, const DmaOp& op, const char* what, bool check_bursts = true) {
   const Resolution res = b.ref.check(op);
@@ -145,11 +154,7 @@ void run_checked(Bench& b, const DmaOp& op, const char* what, bool check_bursts 
              static_cast<unsigned long long>(want[i].addr), want[i].beats);
     }
   }
-  if (op.store()) {
-    for (const auto& range : RefDma::mem_ranges(op, res.addr)) b.compare_mem_range(range.first, range.second, what);
-  } else {
-    b.compare_spad(RefDma::spad_lines(op), what);
-  }
+  compare_destination(b, op, res.addr, what);
 }
 
 void randomize_memory(Bench& b) {
@@ -1378,10 +1383,8 @@ void test_duplex(Bench& b) {
     b.settle();
     b.ref.move(load, load_res.addr, 0);
     b.ref.move(store, store_res.addr, 0);
-    b.compare_spad(RefDma::spad_lines(load), "duplex load");
-    for (const auto& range : RefDma::mem_ranges(store, store_res.addr)) {
-      b.compare_mem_range(range.first, range.second, "duplex store");
-    }
+    compare_destination(b, load, load_res.addr, "duplex load");
+    compare_destination(b, store, store_res.addr, "duplex store");
     b.sync_mem(kRing0, kRing0 + kRingBytes0);
   }
   b.check_beats("duplex");
@@ -1428,13 +1431,7 @@ void test_back_to_back(Bench& b) {
       b.settle();
       for (size_t i = 0; i < ops.size(); ++i) {
         b.ref.move(ops[i], res[i].addr, 0);
-        if (ops[i].store()) {
-          for (const auto& range : RefDma::mem_ranges(ops[i], res[i].addr)) {
-            b.compare_mem_range(range.first, range.second, "back-to-back store");
-          }
-        } else {
-          b.compare_spad(RefDma::spad_lines(ops[i]), "back-to-back load");
-        }
+        compare_destination(b, ops[i], res[i].addr, ops[i].store() ? "back-to-back store" : "back-to-back load");
       }
     }
   }
@@ -1514,11 +1511,7 @@ void test_stop_class(Bench& b) {
     b.ref.move(late, late_res.addr, late.start);
     for (const DmaOp* op : {&train, &infer, &late}) {
       const uint64_t addr = op == &train ? train_res.addr : op == &infer ? infer_res.addr : late_res.addr;
-      if (op->store()) {
-        for (const auto& range : RefDma::mem_ranges(*op, addr)) b.compare_mem_range(range.first, range.second, what);
-      } else {
-        b.compare_spad(RefDma::spad_lines(*op), what);
-      }
+      compare_destination(b, *op, addr, what);
     }
   }
   b.check_beats("stop per class");
@@ -1560,13 +1553,7 @@ void test_stop_at_start(Bench& b) {
       b.release_stop();
       b.settle();
       b.ref.move(op, res.addr, start);
-      if (op.store()) {
-        for (const auto& range : RefDma::mem_ranges(op, res.addr)) {
-          b.compare_mem_range(range.first, range.second, "stop at start");
-        }
-      } else {
-        b.compare_spad(RefDma::spad_lines(op), "stop at start");
-      }
+      compare_destination(b, op, res.addr, "stop at start");
     }
   }
   b.check_beats("stop at start");
@@ -1657,13 +1644,7 @@ void test_answer_order(Bench& b) {
            c.err);
     b.settle();
     b.ref.move(first, first_res.addr, 0);
-    if (first.store()) {
-      for (const auto& range : RefDma::mem_ranges(first, first_res.addr)) {
-        b.compare_mem_range(range.first, range.second, "answer order");
-      }
-    } else {
-      b.compare_spad(RefDma::spad_lines(first), "answer order");
-    }
+    compare_destination(b, first, first_res.addr, "answer order");
   }
   b.check_beats("answer order");
 }
