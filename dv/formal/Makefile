@@ -13,7 +13,10 @@ PROOFS := \
   cp_seq.prove cp_seq.cover \
   cp.prove cp.cover
 
-RESULTS := $(addprefix $(BUILD_DIR)/result/,$(PROOFS))
+# The longest tasks start first, so none of them is left to run alone at
+# the end. The summary keeps the order of PROOFS.
+SLOW := cp_seq.prove tvt.prove spad.b63_prove spad.b0_prove spad.cover tvt.cover spad.ctl_prove cp.cover
+RESULTS := $(addprefix $(BUILD_DIR)/result/,$(SLOW) $(filter-out $(SLOW),$(PROOFS)))
 
 .PHONY: run planted clean FORCE
 
