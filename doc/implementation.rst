@@ -293,9 +293,11 @@ unit               slack (ps)  path
 ``u_reset_sync``   +2,945.8    within the synchronizer
 =================  ==========  ==============================================================
 
-The run's list of the worst path per pair of start and end signals came
-out empty on this netlist, while the same script filled it on a small
-module (``make synth-small.snr_rr_arb``). We did not find why.
+In the ``make synth-small`` run, the list of the worst path per pair of
+start and end signals came out empty. The same script run again by hand
+in OpenSTA on the same netlist filled it, with the ten pairs headed by the
+two paths of the table above, so we did not find why the first run left it
+empty.
 
 ==========  =====================================================================
 slack (ps)  large build
