@@ -577,10 +577,33 @@ seeds. The cost model gives 376,858 cycles for the step, 1.6% below the
 block. The load engine's busy time overlaps another unit for 68-73% of it
 and the store engine's for 69-79%.
 
-We have not run ``step_mini`` on the large build or ``make train20`` with
-the two engines. The large-build figures in the table above and in the two
-sections below are those of the single DMA, and for the large build with
-two engines we have only the cost-model estimate of 1.19 M cycles a step.
+``make train20`` ran on the large build with the two engines, and the
+first 4 steps matched the model bit for bit in loss and every parameter
+before the run was stopped. The simulation ran at about 2,000 to 2,300
+cycles a second on the shared machine, so the twenty steps would take
+about three hours, and the run was not completed. The table compares step 0
+with the single DMA.
+
+=====================================  ================  ==========================
+figure, step 0 of ``make train20``     one DMA           two engines
+=====================================  ================  ==========================
+cycles per step                        1,546,000         1,341,011
+load busy                              DMA 79.8%         62.8%
+store busy                                               28.6%
+GEMM busy                                                51.8%
+vector busy                                              32.8%
+optimizer busy                                           4.2%
+MAC active                             36.4%             42.0%
+bytes per busy cycle                   12.3              12.71 loaded, 11.80 stored
+first load of an inference job         101 to 400 cycles 241 to 413 cycles (steps
+                                                         0 to 3)
+=====================================  ================  ==========================
+
+The cost model gives 1.19 M cycles for the step, 11% below the block.
+Every unit's busy time overlaps another unit for 74% to 88% of it, and no
+unit is busy in 0.8% to 1.4% of the step. We have not run ``step_mini`` on
+the large build with the two engines, and the large-build figures in the two
+sections below are those of the single DMA.
 
 Step time on the large build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

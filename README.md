@@ -182,7 +182,7 @@ build's parameters or at the reduced sizes given in
   (the first step of `make train20`), against about 0.7 million cycles of
   array work. No one unit sets it: the load engine is busy 62.8% of the
   step, the GEMM 51.8%, the vector unit 32.8% and the store engine 28.6%,
-  and about 80% of each unit's busy time overlaps another unit's. Loads
+  and 74% to 88% of each unit's busy time overlaps another unit's. Loads
   move 12.7 bytes and stores 11.8 bytes per busy cycle of their engine.
   The step program's cost model puts 44% of the
   critical path in the GEMM, 28% in the vector unit, 23% in loads and 5% in
