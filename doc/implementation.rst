@@ -554,7 +554,7 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_fifo``         169      0      +1,787.1  +31.3     +1,980.1  +30.0     pass
 ``small.snr_rr_arb``       76       0      +963.9    +45.8     +1,090.7  +23.0     pass
 ``small.snr_cp_ring``      1,164    0      +991.5    +60.8     +1,606.4  +35.6     pass
-``small.snr_cp_stats``     5,674    0      +1,452.5  +44.0     +1,792.0  +29.7     pass    43
+``small.snr_cp_stats``     13,549   0      +1,187.7  +40.9     +1,657.3  +29.9     pass    58
 ``small.snr_cp_fetch``     2,754    0      +809.5    +73.9     +1,022.9  +28.2     pass    25
 ``small.snr_cp_ctl``       1,010    0      +845.2    +60.0     +1,035.2  +28.4     pass
 ``small.snr_cp_job``       2,119    0      +266.4    +43.5     +752.3    +27.0     pass
@@ -567,7 +567,7 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_cp_regs``      10,855   0      +818.6    +51.1     +1,014.1  +27.7     pass    70
 ``small.snr_dma_rd``       20,652   0      +662.2    +44.9     +933.9    +28.1     pass    84
 ``small.snr_spad_slice``   6,281    0      +1,306.9  +41.9     +1,696.8  +38.3     pass    26
-``small.snr_spad_fence``   4,396    0      +946.9    +44.7     +1,066.9  +27.3     pass    10
+``small.snr_spad_fence``   5,316    0      +922.4    +55.1     +1,053.0  +27.2     pass    21
 ``small.snr_pe``           2,780    0      +989.6    +44.3     +1,609.2  +28.9     pass    12
 ``small.snr_requant``      8,164    0      +647.7    +40.2     +1,454.6  +16.8     pass    34
 ``small.snr_gemm_walk``    2,544    0      +1,165.3  +44.9     +1,696.9  +28.7     pass    26
@@ -576,6 +576,9 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_gemm_acc``     2,393    0      +1,316.2  +31.9     +1,749.5  +39.9     pass    23
 ``small.snr_gemm_slot``    4,418    0      +228.7    +54.6     +760.7    +27.3     pass    26
 ``small.snr_corner_turn``  7,361    0      +929.6    +50.8     +1,064.2  +38.7     pass    39
+``small.snr_vec_walk``     6,041    0      +359.8    +54.6     +814.2    +35.8     pass    27
+``small.snr_tvt_scan.e16`` 12,172   0      +1,277.1  +53.6     +1,750.0  +18.3     pass    70
+``small.snr_vec_red``      13,922   0      +935.7    +38.0     +1,060.8  +25.0     pass    93
 =========================  =======  =====  ========  ========  ========  ========  ======  =======
 
 Every figure comes from ``make pnr-<run>`` on a machine shared with other
@@ -589,14 +592,17 @@ runs at a time, beside eight testbench builds, so their times are long for
 their size. The GEMM and optimizer sources they take have not changed
 since.
 
-The rows of ``snr_cp_stats``, ``snr_cp_regs`` and ``snr_cp_ctx`` are from
-before the statistics set of the interface specification. Since then ``snr_cp_stats`` holds 24 live 64-bit counters
-instead of 11 (about 1,640 flops instead of 700), ``snr_cp_regs`` 24 high-word
-latches instead of 11, and ``snr_cp_ctx`` the op index of its class. The
-changed modules have not been synthesized or laid out again. Scaled from
-the recorded runs, which is an estimate and not a measurement,
-``snr_cp_stats`` comes to about 13,000 cells and ``snr_cp_regs`` to about
-14,000, both below the 20,000 cells of a layout run.
+The runs of ``snr_cp_stats`` and ``snr_spad_fence`` and the last three rows
+ran on the release tree, with two cores each and two or three runs at a
+time, beside testbench builds, the two whole-build syntheses and a
+large-build simulation. The other rows ran on earlier trees. Of those,
+``snr_cp_regs`` and ``snr_cp_ctx`` were laid out before the statistics set
+of the interface specification changed them, and ``snr_dma_agen``,
+``snr_dma_ctl`` and ``snr_dma_rd`` before the DMA became two engines, which
+added the op record tag to every burst and changed the read path. Their
+rows stay in the table as they were measured, and they are not counted as
+passing on the release tree. Every other row's module sources are those of
+the release.
 
 Runs that were started and did not finish:
 
