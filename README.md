@@ -157,7 +157,7 @@ mutants, formal and coverage.
 | large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +916.7 ps, 4,996,503 cells, 464,434 flops (+707.9 ps before the scratchpad request slices) | `make synth-large` |
 | gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after | `make gate-reset` |
 | gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 (GEMM, vector, optimizer and commit ops, 8,280 cycles) | `make gate-test` |
-| modules routed at WC and BC | every net routed, no DRC, no negative slack | 23 of 59 runs pass on this tree, worst setup +44.1 ps (DMA address generator) | `make pnr-<run>` |
+| modules routed at WC and BC | every net routed, no DRC, no negative slack | 24 of 60 runs pass on the release tree, worst setup +228.7 ps (`snr_gemm_slot`) | `make pnr-<run>` |
 
 Before the scratchpad request slices, the worst paths of both builds
 crossed the scratchpad arbiter. With the slices, the small build's worst
@@ -222,14 +222,17 @@ build's parameters or at the reduced sizes given in
   the DMA grew from 62,027 to 81,885 cells (two op front ends) and the
   command processor from 71,134 to 93,752 (two ops and two records in each
   engine slot).
-- Layout: 23 of the 59 runs of `PNR_RUNS` pass on this tree. The runs of
-  `snr_cp_stats`, `snr_cp_regs` and `snr_cp_ctx` passed before the
-  statistics set changed them and are not counted, and the vector unit's
-  modules and the version table's 16-entry runs were not laid out after
-  their changes. The runs over 40,000 cells (the array and the GEMM at
-  ARRAY = 2, the vector lane, `snr_vec_rd` and every parent but the stager)
-  were not started for memory. No routed run holds `snr_vec_rd`,
-  `snr_array`, a parent or the top-level glue yet.
+- Layout: 24 of the 60 runs of `PNR_RUNS` pass on the release tree, worst
+  setup +228.7 ps (`snr_gemm_slot`). The runs of `snr_dma_agen`,
+  `snr_dma_ctl`, `snr_dma_rd`, `snr_cp_regs` and `snr_cp_ctx` passed on
+  earlier trees and are not counted, because the two DMA engines and the
+  statistics set changed those modules. The other DMA and command processor
+  leaves, most of the vector unit's leaves and the version table at 16
+  entries were queued or running when this release was cut. The runs over
+  40,000 cells (the array and the GEMM at ARRAY = 2, the vector lane,
+  `snr_vec_rd` and every parent but the stager) were not started for
+  memory. No routed run holds `snr_vec_rd`, `snr_array`, a parent or the
+  top-level glue yet.
 - The version table's hierarchical layout (`small.snr_tvt.hier`, with its
   overlap scan placed as a macro) stopped twice in the scan's detailed
   routing, for memory on the shared build machine. The flow's hierarchical
