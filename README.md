@@ -171,7 +171,7 @@ DMA bandwidth, vector and optimizer rates are in `doc/dma.rst`,
 `doc/vector_unit.rst` and `doc/optimizer.rst`, and the synthesis and
 layout figures with what was not run in `doc/implementation.rst`.
 
-Layout runs module by module. `PNR_RUNS` in the Makefile lists 59 runs that
+Layout runs module by module. `PNR_RUNS` in the Makefile lists 60 runs that
 together hold every RTL module except the top-level glue, at the small
 build's parameters or at the reduced sizes given in
 `doc/implementation.rst`.
