@@ -482,14 +482,16 @@ Every shipped build keeps the package's 64 entries, and only the two
 about a quarter of the cells and port bits of the 64-entry scan, so the
 whole table fits one leaf run instead of the hierarchical one. The scan's
 run sets 20% core utilization to leave edge for its pins, scaled from the
-6% of its 64-entry run. Neither ``.e16`` run has been synthesized or laid
-out yet. At 16 entries the table is checked only by ``make lint`` and
+6% of its 64-entry run. Both ``.e16`` runs pass (the results table below),
+so the version table's own logic lies in a routed run at 16 entries, with
+24,535 cells after layout. At 16 entries the table is checked only by
+``make lint`` and
 ``make elab``, which take it with its checker at that size as well. The
 tests, the formal proof and the mutants run it at 64 entries, and the
 proof's small tasks at 8 through a copy of the package.
 
-The top module ``snr_npu_top`` itself (about 2,700 cells of glue between the
-units) lies in no run. The parents at the end of the list are each over
+The top module ``snr_npu_top`` holds only instances and wiring (see
+Synthesis). The parents at the end of the list are each over
 40,000 cells, most of them far over, and none of them was started whole.
 Hierarchical runs (below) lay out a parent with its children as macros.
 
@@ -559,7 +561,7 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_cp_ctl``       1,010    0      +845.2    +60.0     +1,035.2  +28.4     pass
 ``small.snr_cp_job``       2,119    0      +266.4    +43.5     +752.3    +27.0     pass
 ``small.snr_cp_ctx``       17,300   0      +328.4    +54.1     +778.4    +29.3     pass
-``small.snr_dma_agen``     2,708    0      +44.1     +54.8     +664.8    +29.2     pass
+``small.snr_dma_agen``     2,709    0      +39.8     +53.6     +659.8    +29.2     pass    28
 ``small.snr_dma_ctl``      1,681    0      +1,066.8  +61.7     +1,128.3  +27.4     pass
 ``small.snr_ram_sp``       2,004    0      +1,716.3  +68.4     +1,819.4  +29.1     pass
 ``small.snr_opt_sq``       5,737    0      +556.5    +90.1     +1,413.2  +32.9     pass    25
@@ -579,6 +581,7 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_vec_walk``     6,041    0      +359.8    +54.6     +814.2    +35.8     pass    27
 ``small.snr_tvt_scan.e16`` 12,172   0      +1,277.1  +53.6     +1,750.0  +18.3     pass    70
 ``small.snr_vec_red``      13,922   0      +935.7    +38.0     +1,060.8  +25.0     pass    93
+``small.snr_tvt.e16``      24,535   0      +1,362.7  +48.9     +1,779.4  +19.1     pass    160
 =========================  =======  =====  ========  ========  ========  ========  ======  =======
 
 Every figure comes from ``make pnr-<run>`` on a machine shared with other
@@ -592,14 +595,14 @@ runs at a time, beside eight testbench builds, so their times are long for
 their size. The GEMM and optimizer sources they take have not changed
 since.
 
-The runs of ``snr_cp_stats`` and ``snr_spad_fence`` and the last three rows
-ran on the release tree, with two cores each and two or three runs at a
+The runs of ``snr_cp_stats``, ``snr_dma_agen`` and ``snr_spad_fence`` and the
+last four rows ran on the release tree, with two cores each and two or three runs at a
 time, beside testbench builds, the two whole-build syntheses and a
 large-build simulation. The other rows ran on earlier trees. Of those,
 ``snr_cp_regs`` and ``snr_cp_ctx`` were laid out before the statistics set
-of the interface specification changed them, and ``snr_dma_agen``,
-``snr_dma_ctl`` and ``snr_dma_rd`` before the DMA became two engines, which
-added the op record tag to every burst and changed the read path. Their
+of the interface specification changed them, and ``snr_dma_ctl`` and
+``snr_dma_rd`` before the DMA became two engines, which added the op record
+tag to every burst and changed the read path. Their
 rows stay in the table as they were measured, and they are not counted as
 passing on the release tree. Every other row's module sources are those of
 the release.
