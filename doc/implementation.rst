@@ -165,27 +165,26 @@ timed in the routed check.
 Synthesis
 ---------
 
-The small build was synthesized from a clean folder on the release tree,
-with the flop arrays on register-file macros and the two DMA engines. The
-large build's row is from the tree before both changes:
+Both builds were synthesized from clean folders on the release tree, with
+the flop arrays on register-file macros and the two DMA engines:
 
 ==========  ==========  =======  ======  ============  ========  ========  =======
 run         cells       flops    macros  area (um2)    WNS (ps)  TNS (ps)  failing
 ==========  ==========  =======  ======  ============  ========  ========  =======
 ``small``   1,335,435   159,769  61      294,731       +1,103.6  0         0
-``large``   4,996,503   464,434  308     1,455,049     +916.7    0         0
+``large``   4,915,727   443,883  376     1,447,815     +637.8    0         0
 ==========  ==========  =======  ======  ============  ========  ========  =======
 
 Slack is at WC with ideal clocks and no wire load, before any buffering.
 Area counts the macros. The rows come from ``make synth-small`` and
 ``make synth-large``. The small build of the release has 42
 ``fakeram7_256x256`` and 19 ``fakeregfile_32x46`` (7 for the GEMM output
-skid and 12 for the vector read queue), and the large one 290
-``fakeram7_256x256`` and 18 ``fakeregfile_64x64``.
-On a machine shared with layouts and other builds, flow synthesis took 65
-minutes for the small build of the release (29 of them in ABC, with 1.8 GB
-at most), and 32 minutes for the large one (2.3 GB at most) on the earlier
-tree. Timing took 6 and 5 minutes (3.7 GB for the large build).
+skid and 12 for the vector read queue). The large build has 376 macros.
+Before its operand FIFOs, corner turn and vector read queue moved onto
+register-file macros it had 290 ``fakeram7_256x256`` and 18
+``fakeregfile_64x64``. On a machine shared with layouts and other builds, flow
+synthesis and timing took 65 and 64 minutes for the small and large builds
+of the release, with 1.8 GB at most in flow synthesis of the small build.
 
 The RTL of ``snr_npu_top`` holds only instances and wiring. Synthesis
 flattens the write fence and the reset synchronizer into it, because both
@@ -203,6 +202,7 @@ run                                      cells       flops    WNS (ps)
 ``small``, before the request slices     1,299,208   155,325  +577.9
 ``small``, after the slices              1,269,725   150,211  +1,251.7
 ``large``, before the request slices     4,931,007   493,515  +707.9
+``large``, after the slices              4,996,503   464,434  +916.7
 =======================================  ==========  =======  ========
 
 The small figures repeat those of the run after the slices except in two
@@ -241,29 +241,28 @@ unit                      small               large
 ------------------------  ------------------  ------------------
 \                         cells      flops    cells      flops
 ========================  =========  =======  =========  =======
-``u_vec``                 383,636    45,657   969,198    103,393
-``u_vec/g_lane[*]``       194,764    18,708   781,712    74,784
-``u_gemm/u_array``        250,437    17,977   3,062,262  241,101
-``u_gemm/u_stager``       48,037     7,740    207,757    36,882
-``u_gemm/u_ctl``          14,173     1,174    13,366     1,158
-``u_opt``                 192,083    16,687   192,134    16,687
-``u_opt/g_lane[*]``       134,956    6,492    134,800    6,492
-``u_spad``                215,224    34,596   352,445    34,708
-``u_spad/g_bank[*]``      138,160    26,480   274,960    26,592
-``u_cp``                  93,752     15,838   70,718     11,790
-``u_cp/u_seq``            35,414     6,604
-``u_dma``                 81,885     11,198   62,883     9,973
-``u_dma/u_load_op``       15,002     900
-``u_dma/u_store_op``      14,835     910
-``u_dma/u_rd``            19,294     3,628
-``u_dma/u_wr``            27,892     5,308
-``u_tvt``                 53,120     8,018    52,601     8,018
-``u_fence``               882        882      722        722
-top level                 2,204      0        12,415     0
+``u_vec``                 383,636    45,657   999,416    107,573
+``u_vec/g_lane[*]``       194,764    18,708   776,816    74,848
+``u_gemm/u_array``        250,437    17,977   3,062,300  241,101
+``u_gemm/u_stager``       48,037     7,740    63,282     6,718
+``u_gemm/u_ctl``          14,173     1,174    13,527     1,158
+``u_opt``                 192,083    16,687   192,213    16,687
+``u_opt/g_lane[*]``       134,956    6,492    135,208    6,492
+``u_spad``                215,224    34,596   352,493    34,708
+``u_spad/g_bank[*]``      138,160    26,480   275,008    26,592
+``u_cp``                  93,752     15,838   92,985     15,838
+``u_cp/u_seq``            35,414     6,604    35,168     6,604
+``u_dma``                 81,885     11,198   83,303     11,198
+``u_dma/u_load_op``       15,002     900      15,097     900
+``u_dma/u_store_op``      14,835     910      14,835     910
+``u_dma/u_rd``            19,294     3,628    19,422     3,628
+``u_dma/u_wr``            27,892     5,308    29,054     5,308
+``u_tvt``                 53,120     8,018    53,120     8,018
+``u_fence``               882        882      882        882
+top level                 2,204      0        2,204      0
 ========================  =========  =======  =========  =======
 
-The small column is the release tree and the large one the earlier tree.
-Against the small run before them, the two DMA engines and the command
+Both columns are the release tree. Against the small run before it, the two DMA engines and the command
 processor's engine slots added 19,441 and 23,101 cells, and the vector
 unit's changes since then (the phase order with its pipelined per-row math,
 and the read queue on macros) added 32,703.
@@ -299,22 +298,35 @@ in OpenSTA on the same netlist filled it, with the ten pairs headed by the
 two paths of the table above, so we did not find why the first run left it
 empty.
 
-==========  =====================================================================
-slack (ps)  large build
-==========  =====================================================================
-+916.7      ``u_gemm.u_ctl/ctl_cfg`` to ``u_gemm.u_array/g_col[*].u_requant`` (``m0``)
-==========  =====================================================================
+On the large build of the release, with the five modules as Liberty
+models:
 
-The small build's worst paths run inside the command processor, from the
-training op FIFO's read pointer to the sequencer's op registers, from
-``m_axi_arready`` into the DMA control's address register, and from the
-optimizer's line queues into the first stage of its lane multipliers. In
-the large build the ten worst pairs are one path to ten columns: a bit of
-the GEMM configuration register drives an ``INVx1`` that fans out to the
-``m0`` input of all 32 requantizer models (916 ps), and the model's own
-setup from ``m0`` to its first register takes 1,166 ps. The fanout is unbuffered
-before placement. The run's report lists only these ten pairs, so the large
-build's next worst paths are not known from it.
+=================  ==========  ==============================================================
+unit               slack (ps)  path
+=================  ==========  ==============================================================
+``u_gemm``         +637.8      ``u_gemm.u_ctl/ctl_cfg`` to the write enables of the B
+                               operand FIFO's register-file macros
+``u_dma``          +1,203.3    ``m_axi_arready`` to ``u_dma/u_ctl.addr_q``
+``u_opt``          +1,211.6    ``u_opt/state_q`` to ``u_opt/cfg_lr_q``
+``u_cp``           +1,264.7    ``u_cp/g_class[0].u_ctx/u_op_fifo.rd_ptr_q`` to the store
+                               engine slot's ``train_op_q``
+``u_vec``          +1,342.1    ``u_vec/u_ctrl/fn`` to ``u_vec/u_rd/u_walk/phase_row_q``
+``u_spad``         +1,516.7    ``u_gemm.u_ctl/ctl_cfg`` to the array write port's slice
+                               request
+``u_tvt``          +1,795.5    ``u_cp/g_class[0].u_ctx/u_op_fifo.rd_ptr_q`` to
+                               ``u_tvt/tt_cp_committed``
+``u_fence``        +2,567.0    the DMA write slice's count to the load engine's answer queue
+=================  ==========  ==============================================================
+
+The small build's worst paths run from ``m_axi_arready`` into the DMA
+control's address register, and inside the command processor from the
+op FIFO's read pointer to the engine slots' op registers. In the large
+build one bit of the GEMM configuration register fans out unbuffered to
+the write enables of the twelve register-file macros of the B operand
+FIFO, which have their own setup. Its ten worst pairs of start and end
+signals are this path to ten of those macros. The modules timed as Liberty
+models keep 1,753.9 ps (vector lane) or more on their own
+register-to-register paths.
 
 Before the register slice on every scratchpad request port
 (``snr_spad_slice``), the worst paths of both builds started at the

@@ -154,7 +154,7 @@ mutants, formal and coverage.
 | mutants | every one caught, at most two waived | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 22 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
 | small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,103.6 ps, 1,335,435 cells, 159,769 flops, 61 macros (worst path from `m_axi_arready` into the DMA control engine) | `make synth-small` |
-| large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +916.7 ps, 4,996,503 cells, 464,434 flops (+707.9 ps before the scratchpad request slices) | `make synth-large` |
+| large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +637.8 ps, 4,915,727 cells, 443,883 flops, 376 macros (worst path from a GEMM configuration bit to the write enables of the B operand FIFO's macros, before buffering) | `make synth-large` |
 | gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after | `make gate-reset` |
 | gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 (GEMM, vector, optimizer and commit ops, 8,280 cycles) | `make gate-test` |
 | modules routed at WC and BC | every net routed, no DRC, no negative slack | 26 of 60 runs pass on the release tree, worst setup +39.8 ps (`snr_dma_agen`) | `make pnr-<run>` |
@@ -210,11 +210,13 @@ build's parameters or at the reduced sizes given in
   about 17 GB to link it flat. It has never been timed flat, because the
   build machine was never free of other work for it.
 - The vector unit's read response queue, the large build's GEMM operand
-  FIFOs and its corner-turn block now sit on register-file macros. Their
-  macro side is simulated in the GEMM and vector unit testbenches and in
-  three top-level tests of the small build (`MACROS=1`), and neither whole
-  build was synthesized again with them. Counted with its placement halo, the vector
-  unit's queue saves no area over its flops.
+  FIFOs and its corner-turn block sit on register-file macros. Their macro
+  side is simulated in the GEMM and vector unit testbenches and in three
+  top-level tests of the small build (`MACROS=1`). Counted with its
+  placement halo, the vector unit's queue saves no area over its flops. In
+  the large build's synthesis one GEMM configuration bit drives the write
+  enables of the B operand FIFO's macros unbuffered, and that path has the
+  least slack (+637.8 ps before placement).
 - Area fell less than hoped, and the two DMA engines added some back. The
   small build went from 1,299,208 to 1,269,725 cells and from 155,325 to
   150,211 flops with the flop enables and macros of the array and the
