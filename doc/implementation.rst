@@ -229,8 +229,8 @@ module (large)       cells    flops   internal WNS (ps)
 ``snr_pe``           2,430    138     +1,921.7
 ``snr_requant``      7,978    417     +1,884.4
 ``snr_gemm_acc``     6,051    1,538   +2,373.2
-``snr_vec_lane``     48,857   4,673   +1,626.0
-``snr_spad_bank``    17,185   1,661   +2,239.8
+``snr_vec_lane``     48,551   4,677   +1,753.9
+``snr_spad_bank``    17,188   1,661   +2,239.8
 ===================  =======  ======  ====================
 
 Cells and flops per unit, with generate indices folded (``g_lane[*]`` counts
