@@ -147,7 +147,7 @@ mutants, formal and coverage.
 | cycles of one reference-layer step, large build | no figure in the requirements; the array's own busy time, about 0.7 M, is the floor | 1.34 M cycles (1.55 M with one DMA unit, 2.46 M before the step program overlapped its units), MAC-active 42.0%, load engine busy 62.8%, store engine 28.6%, vector unit 32.8% | `make train20` (first step) |
 | one step's gradients against NumPy float64, every trainable tensor | at most 2^-7 normalized error | 2^-8.97 at worst (model) | `make grad` |
 | one training step of the mini case (T = 32, D = 64) on the RTL | bit for bit with the model | matches | `make test` (`step_mini`) |
-| twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | with two DMA engines the first 4 steps match (the run was stopped, see known issues); with one DMA unit 20 of 20 steps matched, loss down 41.6% | `make train20` |
+| twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | with two DMA engines the first 6 steps match (the run was stopped, see known issues); with one DMA unit 20 of 20 steps matched, loss down 41.6% | `make train20` |
 | random top-level programs of both classes with preemption, aborts, bus errors, configuration writes and reset, small build | every run matches the model | 50 of 50 runs (5 tests, seeds 1 to 10) | `make soak SEEDS=10` |
 | the same, large build | every run matches the model | 30 of 30 runs (5 tests, seeds 1 to 6) | `make soak BUILD=large SEEDS=6` |
 | RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 100.0% lines, 99.2% branches, 51 of 51 cover-point rows, 139 of 139 cover statements hit | `make coverage` |
@@ -294,7 +294,7 @@ build's parameters or at the reduced sizes given in
   valid row, but the function lookup inside it (`snr_vec_look` with its
   index and multiplier stages) has no valid chain and loads every cycle.
 - `make train20` was not run to its end with the two DMA engines. Its
-  first 4 steps matched the model bit for bit, but the large-build
+  first 6 steps matched the model bit for bit, but the large-build
   simulation ran at about 2,000 to 2,300 cycles a second on the shared
   machine, and twenty steps of 1.34 million cycles take about three hours.
   With one DMA unit all twenty steps matched.
