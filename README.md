@@ -155,8 +155,8 @@ mutants, formal and coverage.
 | formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 22 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
 | small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,103.6 ps, 1,335,435 cells, 159,769 flops, 61 macros (worst path from `m_axi_arready` into the DMA control engine) | `make synth-small` |
 | large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +637.8 ps, 4,915,727 cells, 443,883 flops, 376 macros (worst path from a GEMM configuration bit to the write enables of the B operand FIFO's macros, before buffering) | `make synth-large` |
-| gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after | `make gate-reset` |
-| gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 (GEMM, vector, optimizer and commit ops, 8,280 cycles) | `make gate-test` |
+| gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after (netlist before the two DMA engines) | `make gate-reset` |
+| gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 (GEMM, vector, optimizer and commit ops, 8,280 cycles; netlist before the two DMA engines) | `make gate-test` |
 | modules routed at WC and BC | every net routed, no DRC, no negative slack | 26 of 60 runs pass on the release tree, worst setup +39.8 ps (`snr_dma_agen`) | `make pnr-<run>` |
 
 Before the scratchpad request slices, the worst paths of both builds
@@ -244,7 +244,9 @@ build's parameters or at the reduced sizes given in
 - The gate-level top-level test (`make gate-test`) runs one test at one
   seed and takes 27 minutes and 6.1 GB of disk to build. The reset check
   from X (`make gate-reset`) needs 12.3 GB in Icarus, so it does not run
-  beside layouts.
+  beside layouts. Neither check was run on the release netlist, because
+  layouts ran throughout, and the gate-level rows of the results are from
+  the small netlist before the two DMA engines.
 - The project's RAM macro models assume active-high enables and an
   active-high write mask. The platform's Liberty and LEF state no polarity,
   and its own Verilog models ignore the mask, so an active-low mask, which
