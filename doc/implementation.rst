@@ -863,30 +863,30 @@ with the target's commands, and ran the same test. It failed at cycle
 What was not run
 ----------------
 
-* ``make synth-small`` and ``make synth-large`` ran end to end from clean
-  folders on the tree of this release before the flop arrays moved onto
-  register-file macros, and not after it. ``make synth``, which runs both,
-  was not run as one target. The gate-level checks took that small
-  netlist.
+* ``make synth``, which runs both syntheses, was not run as one target.
+  ``make synth-small`` and ``make synth-large`` ran one after the other on
+  the release tree.
 * The large build has not been timed flat, only with the five modules as
   Liberty models (see Synthesis).
 * ``make pnr`` as a whole target.
 * The layout runs that had not finished when this was written.
-  ``small.snr_opt_out`` and ``small.snr_cp_stats`` were running, and the
-  queue held ``small.snr_cp_regs``,
-  ``small.snr_gemm_fetch``, ``small.snr_gemm_out``, ``small.snr_spad_bank``,
-  the stager at ARRAY = 2 and the optimizer lane. The command processor's
-  sequencer and context, the DMA's engines, every vector unit module and
-  the version table's 16-entry runs were not started on this tree.
+  ``small.snr_dma_wr``, ``small.snr_dma_ctl`` and ``small.snr_cp_dma_slot``
+  were running, and the queues held ``small.snr_dma_op``,
+  ``small.snr_cp_ctx``, ``small.snr_cp_regs``, ``small.snr_cp_seq``,
+  ``small.snr_dma_rd``, ``small.snr_vec_norm``, the other vector unit
+  leaves, ``small.snr_spad_bank``, ``small.snr_gemm_fetch``,
+  ``small.snr_gemm_out``, ``small.snr_opt_out``, the stager at ARRAY = 2,
+  the optimizer lane and the 64-entry overlap scan.
 * The runs over 40,000 cells: ``small.snr_vec_rd``, ``small.snr_vec_lane``,
   ``small.snr_array.a2``, ``small.snr_gemm.a2`` and the parents
   ``small.snr_dma``, ``small.snr_tvt``, ``small.snr_cp``,
   ``small.snr_spad.s16k``, ``small.snr_opt`` and ``small.snr_vec.l2``.
-  No routed run therefore holds ``snr_vec_rd``, ``snr_array``, a parent or
-  the top module.
-* ``make gate`` as one target. ``make gate-reset`` and ``make gate-test``
-  ran one after the other, and the gate-level test ran one test at one
-  seed.
+  No routed run therefore holds ``snr_vec_rd``, ``snr_array``, the vector
+  lane or a unit's top module other than the version table at 16 entries.
+* ``make gate`` on the release netlist. ``make gate-reset`` and
+  ``make gate-test`` ran on the small netlist before the two DMA engines,
+  and the gate-level test ran one test at one seed. Neither ran beside the
+  layouts of the release.
 * ``dv/unit/ram`` is not among the coverage benches, so ``make coverage``
   still counts the macro arm of ``snr_ram_1r1w`` as not run.
 * Hold and the routed checks of the large build, which has no layout run.
