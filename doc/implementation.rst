@@ -574,7 +574,7 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_cp_job``       2,119    0      +266.4    +43.5     +752.3    +27.0     pass
 ``small.snr_cp_ctx``       17,300   0      +328.4    +54.1     +778.4    +29.3     pass
 ``small.snr_dma_agen``     2,709    0      +39.8     +53.6     +659.8    +29.2     pass    28
-``small.snr_dma_ctl``      1,681    0      +1,066.8  +61.7     +1,128.3  +27.4     pass
+``small.snr_dma_ctl``      1,681    0      +1,058.4  +61.0     +1,126.1  +27.4     pass    15
 ``small.snr_ram_sp``       2,004    0      +1,716.3  +68.4     +1,819.4  +29.1     pass
 ``small.snr_opt_sq``       5,737    0      +556.5    +90.1     +1,413.2  +32.9     pass    25
 ``small.snr_gemm_skid``    1,409    0      +1,565.0  +40.2     +1,814.3  +4.8      pass    12
@@ -607,14 +607,14 @@ runs at a time, beside eight testbench builds, so their times are long for
 their size. The GEMM and optimizer sources they take have not changed
 since.
 
-The runs of ``snr_cp_stats``, ``snr_dma_agen`` and ``snr_spad_fence`` and the
-last four rows ran on the release tree, with two cores each and two or three runs at a
+The runs of ``snr_cp_stats``, ``snr_dma_agen``, ``snr_dma_ctl`` and
+``snr_spad_fence`` and the last four rows ran on the release tree, with two cores each and two or three runs at a
 time, beside testbench builds, the two whole-build syntheses and a
 large-build simulation. The other rows ran on earlier trees. Of those,
 ``snr_cp_regs`` and ``snr_cp_ctx`` were laid out before the statistics set
-of the interface specification changed them, and ``snr_dma_ctl`` and
-``snr_dma_rd`` before the DMA became two engines, which added the op record
-tag to every burst and changed the read path. Their
+of the interface specification changed them, and ``snr_dma_rd`` before the
+DMA became two engines, which added the op record tag to every burst and
+changed the read path. Their
 rows stay in the table as they were measured, and they are not counted as
 passing on the release tree. Every other row's module sources are those of
 the release.
@@ -870,7 +870,7 @@ What was not run
   Liberty models (see Synthesis).
 * ``make pnr`` as a whole target.
 * The layout runs that had not finished when this was written.
-  ``small.snr_dma_wr``, ``small.snr_dma_ctl`` and ``small.snr_cp_dma_slot``
+  ``small.snr_dma_wr``, ``small.snr_cp_dma_slot`` and ``small.snr_vec_tidx``
   were running, and the queues held ``small.snr_dma_op``,
   ``small.snr_cp_ctx``, ``small.snr_cp_regs``, ``small.snr_cp_seq``,
   ``small.snr_dma_rd``, ``small.snr_vec_norm``, the other vector unit

@@ -157,7 +157,7 @@ mutants, formal and coverage.
 | large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +637.8 ps, 4,915,727 cells, 443,883 flops, 376 macros (worst path from a GEMM configuration bit to the write enables of the B operand FIFO's macros, before buffering) | `make synth-large` |
 | gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after (netlist before the two DMA engines) | `make gate-reset` |
 | gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 (GEMM, vector, optimizer and commit ops, 8,280 cycles; netlist before the two DMA engines) | `make gate-test` |
-| modules routed at WC and BC | every net routed, no DRC, no negative slack | 26 of 60 runs pass on the release tree, worst setup +39.8 ps (`snr_dma_agen`) | `make pnr-<run>` |
+| modules routed at WC and BC | every net routed, no DRC, no negative slack | 27 of 60 runs pass on the release tree, worst setup +39.8 ps (`snr_dma_agen`) | `make pnr-<run>` |
 
 Before the scratchpad request slices, the worst paths of both builds
 crossed the scratchpad arbiter. With the slices, the small build's worst
@@ -224,10 +224,10 @@ build's parameters or at the reduced sizes given in
   the DMA grew from 62,027 to 81,885 cells (two op front ends) and the
   command processor from 71,134 to 93,752 (two ops and two records in each
   engine slot).
-- Layout: 26 of the 60 runs of `PNR_RUNS` pass on the release tree, worst
+- Layout: 27 of the 60 runs of `PNR_RUNS` pass on the release tree, worst
   setup +39.8 ps (`snr_dma_agen`). The version table's own logic is laid
-  out whole at 16 entries (`small.snr_tvt.e16`). The runs of `snr_dma_ctl`,
-  `snr_dma_rd`, `snr_cp_regs` and `snr_cp_ctx` passed on earlier trees and
+  out whole at 16 entries (`small.snr_tvt.e16`). The runs of `snr_dma_rd`,
+  `snr_cp_regs` and `snr_cp_ctx` passed on earlier trees and
   are not counted, because the two DMA engines and the statistics set
   changed those modules. The other DMA and command processor leaves and
   most of the vector unit's leaves were queued or running when this
