@@ -574,7 +574,7 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_cp_job``       2,119    0      +266.4    +43.5     +752.3    +27.0     pass
 ``small.snr_cp_ctx``       17,300   0      +328.4    +54.1     +778.4    +29.3     pass
 ``small.snr_dma_agen``     2,709    0      +39.8     +53.6     +659.8    +29.2     pass    28
-``small.snr_dma_ctl``      1,681    0      +1,058.4  +61.0     +1,126.1  +27.4     pass    15
+``small.snr_dma_ctl``      1,681    0      +1,058.4  +61.0     +1,126.1  +27.4     pass    13
 ``small.snr_ram_sp``       2,004    0      +1,716.3  +68.4     +1,819.4  +29.1     pass
 ``small.snr_opt_sq``       5,737    0      +556.5    +90.1     +1,413.2  +32.9     pass    25
 ``small.snr_gemm_skid``    1,409    0      +1,565.0  +40.2     +1,814.3  +4.8      pass    12
