@@ -594,6 +594,7 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_tvt_scan.e16`` 12,172   0      +1,277.1  +53.6     +1,750.0  +18.3     pass    70
 ``small.snr_vec_red``      13,922   0      +935.7    +38.0     +1,060.8  +25.0     pass    93
 ``small.snr_tvt.e16``      24,535   0      +1,362.7  +48.9     +1,779.4  +19.1     pass    160
+``small.snr_vec_tidx``     1,311    0      +263.2    +92.4     +767.8    +36.5     pass    12
 =========================  =======  =====  ========  ========  ========  ========  ======  =======
 
 Every figure comes from ``make pnr-<run>`` on a machine shared with other
@@ -608,7 +609,7 @@ their size. The GEMM and optimizer sources they take have not changed
 since.
 
 The runs of ``snr_cp_stats``, ``snr_dma_agen``, ``snr_dma_ctl`` and
-``snr_spad_fence`` and the last four rows ran on the release tree, with two cores each and two or three runs at a
+``snr_spad_fence`` and the last five rows ran on the release tree, with two cores each and two or three runs at a
 time, beside testbench builds, the two whole-build syntheses and a
 large-build simulation. The other rows ran on earlier trees. Of those,
 ``snr_cp_regs`` and ``snr_cp_ctx`` were laid out before the statistics set
@@ -870,7 +871,7 @@ What was not run
   Liberty models (see Synthesis).
 * ``make pnr`` as a whole target.
 * The layout runs that had not finished when this was written.
-  ``small.snr_dma_wr``, ``small.snr_cp_dma_slot`` and ``small.snr_vec_tidx``
+  ``small.snr_dma_wr``, ``small.snr_cp_dma_slot`` and ``small.snr_vec_hold``
   were running, and the queues held ``small.snr_dma_op``,
   ``small.snr_cp_ctx``, ``small.snr_cp_regs``, ``small.snr_cp_seq``,
   ``small.snr_dma_rd``, ``small.snr_vec_norm``, the other vector unit

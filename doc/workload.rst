@@ -578,7 +578,7 @@ block. The load engine's busy time overlaps another unit for 68-73% of it
 and the store engine's for 69-79%.
 
 ``make train20`` ran on the large build with the two engines, and the
-first 6 steps matched the model bit for bit in loss and every parameter
+first 7 steps matched the model bit for bit in loss and every parameter
 before the run was stopped. The simulation ran at about 2,000 to 2,300
 cycles a second on the shared machine, so the twenty steps would take
 about three hours, and the run was not completed. The table compares step 0
@@ -596,7 +596,7 @@ optimizer busy                                           4.2%
 MAC active                             36.4%             42.0%
 bytes per busy cycle                   12.3              12.71 loaded, 11.80 stored
 first load of an inference job         101 to 400 cycles 241 to 413 cycles (steps
-                                                         0 to 5)
+                                                         0 to 6)
 =====================================  ================  ==========================
 
 The cost model gives 1.19 M cycles for the step, 11% below the block.

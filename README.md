@@ -147,7 +147,7 @@ mutants, formal and coverage.
 | cycles of one reference-layer step, large build | no figure in the requirements; the array's own busy time, about 0.7 M, is the floor | 1.34 M cycles (1.55 M with one DMA unit, 2.46 M before the step program overlapped its units), MAC-active 42.0%, load engine busy 62.8%, store engine 28.6%, vector unit 32.8% | `make train20` (first step) |
 | one step's gradients against NumPy float64, every trainable tensor | at most 2^-7 normalized error | 2^-8.97 at worst (model) | `make grad` |
 | one training step of the mini case (T = 32, D = 64) on the RTL | bit for bit with the model | matches | `make test` (`step_mini`) |
-| twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | with two DMA engines the first 6 steps match (the run was stopped, see known issues); with one DMA unit 20 of 20 steps matched, loss down 41.6% | `make train20` |
+| twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | with two DMA engines the first 7 steps match (the run was stopped, see known issues); with one DMA unit 20 of 20 steps matched, loss down 41.6% | `make train20` |
 | random top-level programs of both classes with preemption, aborts, bus errors, configuration writes and reset, small build | every run matches the model | 50 of 50 runs (5 tests, seeds 1 to 10) | `make soak SEEDS=10` |
 | the same, large build | every run matches the model | 30 of 30 runs (5 tests, seeds 1 to 6) | `make soak BUILD=large SEEDS=6` |
 | RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 100.0% lines, 99.2% branches, 51 of 51 cover-point rows, 139 of 139 cover statements hit | `make coverage` |
@@ -157,7 +157,7 @@ mutants, formal and coverage.
 | large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +637.8 ps, 4,915,727 cells, 443,883 flops, 376 macros (worst path from a GEMM configuration bit to the write enables of the B operand FIFO's macros, before buffering) | `make synth-large` |
 | gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after (netlist before the two DMA engines) | `make gate-reset` |
 | gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 (GEMM, vector, optimizer and commit ops, 8,280 cycles; netlist before the two DMA engines) | `make gate-test` |
-| modules routed at WC and BC | every net routed, no DRC, no negative slack | 27 of 60 runs pass on the release tree, worst setup +39.8 ps (`snr_dma_agen`) | `make pnr-<run>` |
+| modules routed at WC and BC | every net routed, no DRC, no negative slack | 28 of 60 runs pass on the release tree, worst setup +39.8 ps (`snr_dma_agen`) | `make pnr-<run>` |
 
 Before the scratchpad request slices, the worst paths of both builds
 crossed the scratchpad arbiter. With the slices, the small build's worst
@@ -224,7 +224,7 @@ build's parameters or at the reduced sizes given in
   the DMA grew from 62,027 to 81,885 cells (two op front ends) and the
   command processor from 71,134 to 93,752 (two ops and two records in each
   engine slot).
-- Layout: 27 of the 60 runs of `PNR_RUNS` pass on the release tree, worst
+- Layout: 28 of the 60 runs of `PNR_RUNS` pass on the release tree, worst
   setup +39.8 ps (`snr_dma_agen`). The version table's own logic is laid
   out whole at 16 entries (`small.snr_tvt.e16`). The runs of `snr_dma_rd`,
   `snr_cp_regs` and `snr_cp_ctx` passed on earlier trees and
@@ -296,7 +296,7 @@ build's parameters or at the reduced sizes given in
   valid row, but the function lookup inside it (`snr_vec_look` with its
   index and multiplier stages) has no valid chain and loads every cycle.
 - `make train20` was not run to its end with the two DMA engines. Its
-  first 6 steps matched the model bit for bit, but the large-build
+  first 7 steps matched the model bit for bit, but the large-build
   simulation ran at about 2,000 to 2,300 cycles a second on the shared
   machine, and twenty steps of 1.34 million cycles take about three hours.
   With one DMA unit all twenty steps matched.
