@@ -594,7 +594,7 @@ run                        cells    DRC    setup WC  hold WC   setup BC  hold BC
 ``small.snr_tvt_scan.e16`` 12,172   0      +1,277.1  +53.6     +1,750.0  +18.3     pass    70
 ``small.snr_vec_red``      13,922   0      +935.7    +38.0     +1,060.8  +25.0     pass    93
 ``small.snr_tvt.e16``      24,535   0      +1,362.7  +48.9     +1,779.4  +19.1     pass    160
-``small.snr_vec_tidx``     1,311    0      +263.2    +92.4     +767.8    +36.5     pass    12
+``small.snr_vec_tidx``     1,311    0      +263.2    +92.4     +767.8    +36.5     pass    9
 =========================  =======  =====  ========  ========  ========  ========  ======  =======
 
 Every figure comes from ``make pnr-<run>`` on a machine shared with other

@@ -595,7 +595,7 @@ vector busy                                              32.8%
 optimizer busy                                           4.2%
 MAC active                             36.4%             42.0%
 bytes per busy cycle                   12.3              12.71 loaded, 11.80 stored
-first load of an inference job         101 to 400 cycles 241 to 413 cycles (steps
+first load of an inference job         101 to 400 cycles 90 to 413 cycles (steps
                                                          0 to 6)
 =====================================  ================  ==========================
 
