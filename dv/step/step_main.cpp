@@ -137,18 +137,6 @@ bool run_ops(Model& m, std::mt19937_64* rng, std::map<std::string, Headroom>* he
   uint32_t pc = 0;
   bool fetch_done = false;
 
-  auto unit_of = [](const OpLine& line) -> unsigned {
-    switch (line[0]) {
-      case OPC_DMA:
-        return line[3] == DMA_STORE ? UNIT_STORE : UNIT_LOAD;
-      case OPC_GEMM:
-        return UNIT_GEMM;
-      case OPC_VEC:
-        return UNIT_VEC;
-      default:
-        return UNIT_OPT;
-    }
-  };
   auto record = [&](const OpLine& line, const OpResult& r, uint32_t pc_of) {
     if (!headroom) return;
     const std::string note = im.notes[pc_of % im.notes.size()];
@@ -212,7 +200,10 @@ bool run_ops(Model& m, std::mt19937_64* rng, std::map<std::string, Headroom>* he
       bool ready = true;
       for (unsigned u = 0; u < kNumUnits; u++)
         if ((line[1] >> u) & 1) ready = ready && completed[u] == issued[u];
-      const unsigned unit = unit_of(line);
+      const unsigned unit = op_unit(line.data());
+      if (unit >= kNumUnits) {
+        throw std::runtime_error("step program: op without a unit at line " + std::to_string(line_no));
+      }
       const size_t held = unit == UNIT_LOAD || unit == UNIT_STORE ? 2 : 1;
       if (!ready || queue[unit].size() >= held) break;
       bool any_busy = false;
