@@ -17,11 +17,13 @@ set io_min [expr {$clock_period * 0.02}]
 
 set data_inputs [all_inputs -no_clocks]
 
-# A unit's inputs come from flops on the same clock tree as its own, so the
-# input delays count from the clock at one of its registers, which follows
-# the tree at each corner once it is built. Counted from the clock port,
-# every flop that takes an input directly would fail hold by the whole
-# insertion delay after CTS. A run without registers counts from the port.
+# A unit's ports meet flops on the same clock tree as its own, so the input
+# and output delays count from the clock at one of its registers, which
+# follows the tree at each corner once it is built. Counted from the clock
+# port, every flop that takes an input directly would fail hold by the whole
+# insertion delay after CTS, and an output would pass hold with that delay
+# to spare, so the far side's budget would never be enforced. A run without
+# registers counts from the port.
 set reference [lindex [all_registers -clock_pins] 0]
 set reference_args {}
 if { $reference ne "" } {
@@ -30,7 +32,10 @@ if { $reference ne "" } {
 
 set_input_delay -max $io_max -clock clk {*}$reference_args $data_inputs
 set_input_delay -min $io_min -clock clk {*}$reference_args $data_inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
+set_output_delay -max $io_max -clock clk {*}$reference_args [all_outputs]
+set_output_delay -min [expr {-$io_min}] -clock clk {*}$reference_args [all_outputs]
 
+# The far side of every port is taken as one BUFx2, which drives each input
+# and loads each output with its input pin (0.51 fF at WC, 0.58 fF at BC).
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 0.58 [all_outputs]
