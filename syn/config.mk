@@ -96,6 +96,14 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 export MACRO_PLACE_HALO  = 2 2
 
+# HOLD REPAIR
+# Detailed routing moves the hold slack of a repaired path by a few ps, and
+# no repair follows it, so hold is repaired to 15 ps above zero at CTS and
+# after global routing.
+export HOLD_SLACK_MARGIN    = 15
+export PRE_CTS_TCL          = $(SNR_TREE)/syn/repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SNR_TREE)/syn/repair_limit.tcl
+
 # Skipping the last-gasp repair keeps a unit run inside the hour. A path it
 # would have fixed stays visible in the sign-off check.
 export SKIP_LAST_GASP = 1
