@@ -98,9 +98,9 @@ export MACRO_PLACE_HALO  = 2 2
 
 # HOLD REPAIR
 # Detailed routing moves the hold slack of a repaired path by a few ps, and
-# no repair follows it, so hold is repaired to 15 ps above zero at CTS and
+# no repair follows it, so hold is repaired to 8 ps above zero at CTS and
 # after global routing.
-export HOLD_SLACK_MARGIN    = 15
+export HOLD_SLACK_MARGIN    = 8
 export PRE_CTS_TCL          = $(SNR_TREE)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SNR_TREE)/syn/repair_limit.tcl
 

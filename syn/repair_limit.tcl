@@ -6,6 +6,6 @@
 if { [info commands snr_flow_repair_timing_helper] eq "" } {
   rename repair_timing_helper snr_flow_repair_timing_helper
   proc repair_timing_helper { args } {
-    snr_flow_repair_timing_helper {*}$args -max_buffer_percent 60
+    snr_flow_repair_timing_helper {*}$args -max_buffer_percent 100
   }
 }
