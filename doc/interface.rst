@@ -143,22 +143,22 @@ offset      name                    access  fields
 ==========  ======================  ======  ===============================================
 
 ``LOSS`` and ``NORM`` are read live. ``STATE`` bit 1 is set while a
-training job and an inference job are both active, and bit 2 from the
-arrival of an inference descriptor to the end of its job.
+training job and an inference job are both active, and bit 2 while an
+inference job is active.
 
 Class numbering is 0 for training and 1 for inference everywhere.
 
 The tensor table fields (``TT_BASE*``, ``TT_SIZE``) are staging registers.
 Any write to ``TT_CMD`` is a command (of kind 0 when byte 0 is not written),
 and one written while another is pending is ignored. It programs entry
-``TT_INDEX`` from them and resets its
-committed and dirty bits to 0. The result is ``busy`` while any job is
-active, ``bad`` if a base is not 64-byte aligned or the size is 0 or not a
-multiple of 64, and ``overlap`` if a region of the new entry overlaps a
-region of another valid entry or either ring. Kind 0 always succeeds unless
-busy. Regions of one versioned entry must not overlap each other either. Kind 3
-is ``bad``. A command that fails leaves the entry unchanged. Only base 0 is
-checked for a scratch entry.
+``TT_INDEX`` from them and resets its committed and dirty bits to 0. The
+result is ``busy`` while any job is busy, from its descriptor fetch to its
+head advance. It is ``bad`` if a base is not 64-byte aligned or the size is
+0 or not a multiple of 64, and ``overlap`` if a region of the new entry
+overlaps a region of another valid entry or either ring. Kind 0 always
+succeeds unless busy. Regions of one versioned entry must not overlap each
+other either. Kind 3 is ``bad``. A command that fails leaves the entry
+unchanged. Only base 0 is checked for a scratch entry.
 
 Register timing
 ~~~~~~~~~~~~~~~
@@ -169,6 +169,11 @@ cycle, the cycle before its ``RVALID`` rises. When no earlier response is
 waiting, the write cycle is the cycle after the later of the AW and W
 handshakes, and the read cycle is the cycle after the AR handshake. Cycle 0
 after reset is the cycle before the AXI4-Lite ready signals first rise.
+
+A read returns the state at the start of its read cycle: it sees writes and
+events of earlier cycles and none of its own cycle, so a head advance in
+cycle B + 2 is read from read cycle B + 3. The statistics follow their own
+rule below.
 
 Program context registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -358,9 +363,9 @@ jobs.
 Job flow
 --------
 
-A job of a class starts when its ring is not empty, no job of that class is
-active, and (for training) no commit is in progress. The descriptor at the
-head is fetched. If ``preload_ops`` is not 0 the program image is copied
+The descriptor at the head of a class's ring is fetched when the ring is not
+empty, no job of that class is active, and (for training) no commit is in
+progress. If ``preload_ops`` is not 0 the program image is copied
 from ``preload_addr`` to scratchpad lines ``prog_line`` to
 ``prog_line + preload_ops - 1``. Those lines must lie inside the class window
 or the job ends with ``ERR_PRELOAD`` before anything is written.
@@ -411,9 +416,9 @@ A descriptor fetch that gets an error response ends the job in error with
 ``ERR_DESC`` and op index 0xFFFF, and a preload that gets one ends it with
 ``ERR_RD_RESP`` and op index 0xFFFF. A status write that gets an error
 response leaves the outcome as it was, sets ``ERR_INFO`` to ``ERR_DESC``,
-raises interrupt cause 3 and still advances the head. A job whose
-descriptor fetch fails takes none of the start actions (no configuration
-copy, flag clear or pin).
+raises interrupt cause 3 beside the job's own cause and still advances the
+head. A job whose descriptor fetch fails takes none of the start actions (no
+configuration copy, flag clear or pin).
 
 When a job ends, the status word is written to the descriptor's bytes 56..59, and only
 after that write is answered is the head advanced and the interrupt cause
@@ -730,7 +735,7 @@ code   function     reads               writes              constants
 =====  ===========  ==================  ==================  ========================
 
 ``rows`` and ``cols`` must be at least 1 for every function except table
-load, which ignores them. A table load with ``c0`` above 3 is
+load, which ignores them. A table load with ``c0`` outside 0 to 3 is
 ``ERR_BAD_OP``. It checks the header line against the window first, then the
 header, then the entry lines, and any failure leaves the shadow bank
 invalid. After reset bank 0 of every table is active and invalid, so the
@@ -873,9 +878,10 @@ LayerNorm backward. ``rstd`` is element 0 of line ``r4.line + r * r4.pitch``.
 ``dx_j = mulq(rstd, sat_32(sat_32(g_j - m1) - mulq(xhat_j, m2)))``.
 
 Any saturation in a vector function sets the op's ``sat`` result. This
-includes the loss register saturating and the ``2^47 - 1`` clamp of
-LayerNorm, but not a table's clamp policy. The all-equal LayerNorm rule
-compares the loaded Q16.16 values.
+includes element loads, the ``sat_32`` of every table lookup (the
+clamp-above value too), the loss register saturating and the ``2^47 - 1``
+clamp of LayerNorm, but not the choice of a table's range policy. The
+all-equal LayerNorm rule compares the loaded Q16.16 values.
 
 Optimizer arithmetic
 --------------------
@@ -1024,6 +1030,9 @@ Where requests meet
   load writing a scratchpad line that a store reads, run on two units and
   are ordered only by a wait bit (see "Programs"). Without one the order is
   free, burst by burst, and the result is undefined.
+* Two classes. Ops of different classes are not ordered against each other.
+  Where one writes a scratchpad line or memory byte that an op of the other
+  class reads or writes, the result is undefined.
 * Two ops on one engine. The later op's bursts follow the earlier op's in
   their direction, its lines are written after the earlier load's, and its
   answer comes after the earlier op's answer.
