@@ -147,9 +147,9 @@ while all eight are reserved.
 
 In softmax with CAUSAL set, only chunks holding a valid element are read.
 The passes before the last walk only those chunks, and the last pass walks
-every chunk of the row and writes zeros past the valid elements. A
-row with no valid element, or with ``S <= 0``, is written as zeros, and no
-lookup of it counts a saturation.
+every chunk of the row and writes zeros past the valid elements. A row with
+no valid element makes no lookup. A row with ``S <= 0`` is written as zeros,
+and the saturations of its exp lookups still count.
 
 A row of LayerNorm forward is all-equal when the minimum and the maximum of
 its elements are equal. This is the specification's rule, since it then
@@ -193,7 +193,7 @@ no scratchpad access:
 #. ``rows`` or ``cols`` zero, or a ``fmt`` above 2 in a ref the function
    uses (element refs and rstd refs, not the image ref of a table load):
    ``ERR_BAD_OP``
-#. table load with ``c0`` above 3: ``ERR_BAD_OP``
+#. table load with ``c0`` outside 0 to 3: ``ERR_BAD_OP``
 #. any line of a used ref outside ``[win_base, win_limit)``: ``ERR_WINDOW``
 #. a needed table whose latched bank is not valid: ``ERR_NO_TABLE``
 
