@@ -59,31 +59,31 @@ shipped builds leave at these values.
 Ports
 -----
 
-==============================  =====  ==================================================
-port                            dir    use
-==============================  =====  ==================================================
-``m_axi_*``                     man    AXI4, 128-bit data, ID 0 in both directions
-``cp_ld_op_*`` / ``ld_cp_op_*`` in/out load engine op, valid/ready
-``cp_ld_stop[c]``               in     stop level of class ``c`` for the load engine
-``ld_cp_rsp_*``                 out    one-cycle answer per load op
-``cp_st_op_*`` / ``st_cp_op_*`` in/out store engine op, valid/ready
-``cp_st_stop[c]``               in     stop level of class ``c`` for the store engine
-``st_cp_rsp_*``                 out    one-cycle answer per store op
-``ld_cp_busy``, ``st_cp_busy``  out    the engine holds an op, from its handshake to its answer
-``cp_dma_ctl_*``                in     control request, valid/ready, one at a time
-``dma_cp_ctl_rsp_*``            out    one-cycle answer per control request
-``dma_cp_wr_pending[c]``        out    class ``c`` has write bursts without a B response
-``dma_cp_rd_pending[c]``        out    class ``c`` has read bursts or lines in flight
-``dma_cp_wr_err[c]``            out    sticky, a write burst of class ``c`` got SLVERR or DECERR
-``dma_cp_rd_err[c]``            out    sticky, a read beat of class ``c`` got SLVERR or DECERR
-``cp_dma_flag_clear[c]``        in     clears both sticky flags of class ``c``
-``dma_tt_*`` / ``tt_dma_*``     out    resolution request and answer, once per op
-``dma_spad_r_*``                out    scratchpad read port (``DMA_R``), store engine
-``dma_spad_w_*``                out    scratchpad write port (``DMA_W``), load engine and preloads
-``dma_cp_ld_beat``              out    R handshake of a data beat of a load
-``dma_cp_st_beat``              out    W handshake of a data beat of a store
-``dma_cp_data_burst[c]``        out    AR or AW handshake of a data burst of class ``c``
-==============================  =====  ==================================================
+===============================  ======  ==================================================
+port                             dir     use
+===============================  ======  ==================================================
+``m_axi_*``                      man     AXI4, 128-bit data, ID 0 in both directions
+``cp_ld_op_*`` / ``ld_cp_op_*``  in/out  load engine op, valid/ready
+``cp_ld_stop[c]``                in      stop level of class ``c`` for the load engine
+``ld_cp_rsp_*``                  out     one-cycle answer per load op
+``cp_st_op_*`` / ``st_cp_op_*``  in/out  store engine op, valid/ready
+``cp_st_stop[c]``                in      stop level of class ``c`` for the store engine
+``st_cp_rsp_*``                  out     one-cycle answer per store op
+``ld_cp_busy``, ``st_cp_busy``   out     the engine holds an op, from its handshake to its answer
+``cp_dma_ctl_*``                 in      control request, valid/ready, one at a time
+``dma_cp_ctl_rsp_*``             out     one-cycle answer per control request
+``dma_cp_wr_pending[c]``         out     class ``c`` has write bursts without a B response
+``dma_cp_rd_pending[c]``         out     class ``c`` has read bursts or lines in flight
+``dma_cp_wr_err[c]``             out     sticky, a write burst of class ``c`` got SLVERR or DECERR
+``dma_cp_rd_err[c]``             out     sticky, a read beat of class ``c`` got SLVERR or DECERR
+``cp_dma_flag_clear[c]``         in      clears both sticky flags of class ``c``
+``dma_tt_*`` / ``tt_dma_*``      out     resolution request and answer, once per op
+``dma_spad_r_*``                 out     scratchpad read port (``DMA_R``), store engine
+``dma_spad_w_*``                 out     scratchpad write port (``DMA_W``), load engine and preloads
+``dma_cp_ld_beat``               out     R handshake of a data beat of a load
+``dma_cp_st_beat``               out     W handshake of a data beat of a store
+``dma_cp_data_burst[c]``         out     AR or AW handshake of a data burst of class ``c``
+===============================  ======  ==================================================
 
 No ready is high while ``rst_n`` is low, and the op, control and
 resolution ports take nothing until the first clock edge after reset.
@@ -376,10 +376,11 @@ field                  value
 ``AxPROT``, ``AxQOS``  0
 =====================  =======================================================
 
-AR, AW and W come from registers. ``RREADY`` is high only while a tracked
-burst is open, and ``BREADY`` only while a write burst is open. ``RID``,
-``BID`` and ``RLAST`` are not used, because responses return in order and
-the unit counts beats itself.
+AR, AW and W come from registers. ``RREADY`` is high only while a read
+burst is tracked, from the cycle its AR is presented to its last beat, and
+``BREADY`` only while a write burst is tracked, from the cycle its AW is
+presented to its B response. ``RID``, ``BID`` and ``RLAST`` are not used,
+because responses return in order and the unit counts beats itself.
 
 Reset
 -----
@@ -418,16 +419,16 @@ the first op handshake to the last answer of the engine. The bound that the
 tests assert is 16 bytes a cycle less one memory latency and 64 cycles over
 the whole move, ``16 * beats / (beats + latency + 64)``.
 
-=================================  =======  =====  =====  =====
-case                               latency  load   store  bound
-=================================  =======  =====  =====  =====
-64 KB load and 64 KB store at once 50       15.74  15.71  15.57
-64 KB load and 64 KB store at once 200      15.19  15.17  15.03
-16 ops of 4 KB, one engine         50       15.75  15.73  15.57
-16 ops of 4 KB, both engines       50       15.75  15.72  15.57
-16 ops of 4 KB, one engine         200      15.21  15.18  15.03
-16 ops of 4 KB, both engines       200      15.21  15.17  15.03
-=================================  =======  =====  =====  =====
+==================================  =======  =====  =====  =====
+case                                latency  load   store  bound
+==================================  =======  =====  =====  =====
+64 KB load and 64 KB store at once  50       15.74  15.71  15.57
+64 KB load and 64 KB store at once  200      15.19  15.17  15.03
+16 ops of 4 KB, one engine          50       15.75  15.73  15.57
+16 ops of 4 KB, both engines        50       15.75  15.72  15.57
+16 ops of 4 KB, one engine          200      15.21  15.18  15.03
+16 ops of 4 KB, both engines        200      15.21  15.17  15.03
+==================================  =======  =====  =====  =====
 
 Figures are bytes a cycle for each direction, so with both engines the AXI
 port carries about 31 bytes a cycle. Ops of 4 KB lose only one latency per
@@ -502,7 +503,7 @@ Assertions
   payload until taken,
 * at most 16 read and 16 write bursts in flight, counted at the pins,
 * WLAST and RLAST on exactly the last beat, W only after its AW is
-  presented, RREADY only with a read open,
+  presented, RREADY only while a read burst is tracked,
 * per engine, at most two ops held, ready only with fewer than two, an
   answer only for a held op and answers in the order the ops were taken,
   ``next`` on a line boundary, an error code exactly with ``RSP_ERROR``,
