@@ -434,6 +434,16 @@ Test plan
        with no data burst, queued
        inference job, context registers while training is preempted,
        during a preload and after a COMMIT inside a loop
+   * - ``stats_preempt_fetch_error``
+     - small
+     - A looping training GEMM meets an inference descriptor fetch answered
+       with ``SLVERR`` while it runs, then a slow inference job with a
+       second failing fetch queued behind it, then one more inference job.
+       The bus must show the training job still active when the last
+       inference job ends. ``PREEMPTIONS`` must read 2 in the model, and
+       every counter and ``INFER_LATENCY_MAX`` must match the model or the
+       independent count, frozen twice.
+     - failed descriptor fetch under a running and a preempted training job
    * - ``stats_reset``
      - small
      - Reset while a looping GEMM runs, the counters are frozen and an
@@ -557,6 +567,13 @@ reached about 3,200 cycles, while the vector, optimizer and DMA groups
 stayed at 0 and the op fetch at 0 or 1, because on the small build only
 the stager and the array request at a full line a cycle. Those four
 counters are compared exactly but are barely exercised.
+
+``stats_preempt_fetch_error`` first failed against the reference model,
+which counted a preemption before reading the descriptor and so read 4
+where the block read 2. The model now counts it with the inference start
+actions, which a failed fetch does not take. At seed 1 the test runs 16,760
+cycles in about 0.3 s, and ``make -C dv/tb run`` then passed all 71 tests
+of the small group and the self-check.
 
 Random programs
 ~~~~~~~~~~~~~~~

@@ -727,7 +727,6 @@ bool Model::start_job(Class cls) {
   j = Job{};
   j.active = true;
   j.desc_addr = rg.slot_addr(rg.head);
-  if (cls == CLS_INFER && job[CLS_TRAIN].active) count(STAT_PREEMPTIONS);
   uint8_t bytes[64];
   if (!mem_read_bursts(j.desc_addr, 64, bytes)) {
     step.rd_err[cls] = true;
@@ -751,6 +750,7 @@ bool Model::start_job(Class cls) {
     j.win_base = active.twin_base;
     j.win_limit = active.twin_limit;
   } else {
+    if (job[CLS_TRAIN].active) count(STAT_PREEMPTIONS);
     step.wr_err[CLS_INFER] = false;
     step.rd_err[CLS_INFER] = false;
     j.win_base = inf_win_base_;

@@ -109,6 +109,7 @@ class StatsTest {
   }
 
   void run();
+  void run_fetch_errors();
 
  private:
   // JOBS
@@ -714,11 +715,101 @@ void StatsTest::run() {
   check_counters("counting again", false);
 }
 
+// Two inference descriptor fetches fail while a training job is active,
+// the first while it runs and the second queued behind an inference job
+// that preempted it. Neither is a preemption.
+void StatsTest::run_fetch_errors() {
+  Counting& c = counting_;
+  c.clear(write_reg(h_, SNR_REG_STATS_CLEAR, 1).cycle);
+
+  // TRAINING RUNNING
+  const uint64_t t0 = submit(SNR_CLASS_TRAIN, train_loop_gemm());
+  const unsigned gemm_train = SNR_STAT_BUSY(SNR_CLASS_TRAIN, SNR_UNIT_GEMM);
+  const uint64_t watch = h_.env.cycle();
+  const uint64_t slow = kScratch0 + kSlowData;
+  h_.env.wait_until([&] { return probe_.count(gemm_train, watch, h_.env.cycle() - 1) > 64 && probe_.first_burst(watch, slow, slow + 8 * 1024); },
+                    2000000, "the first pass of the training GEMM and the slow load beside it");
+  h_.expect((h_.reg_read(SNR_REG_STATE) & SNR_STATE_TRAIN_ACTIVE) != 0, "training active before the first failed fetch");
+
+  // A FAILED FETCH WHILE TRAINING RUNS
+  const uint64_t bad0 = h_.post(SNR_CLASS_INFER, descriptor(layout_.infer_prog, 0, 0, true));
+  h_.env.mem.add_error(bad0, bad0 + SNR_DESC_BYTES, true, false);
+  h_.model.inject_error(bad0, SNR_DESC_BYTES, snr::Dir::kRead);
+  h_.doorbell(SNR_CLASS_INFER);
+  h_.wait_head(SNR_CLASS_INFER, h_.tail(SNR_CLASS_INFER), 200000);
+
+  // A FAILED FETCH BEHIND A PREEMPTING JOB
+  const Program good = infer_copy(kInferSlot, true);
+  h_.mem_load(kInferImage, good.image());
+  const uint16_t ops = static_cast<uint16_t>(good.size());
+  const uint64_t i1 = h_.post(SNR_CLASS_INFER, descriptor(layout_.infer_prog, ops, kInferImage, true,
+                                                          {static_cast<uint32_t>(kInferSlot)}));
+  const uint64_t bad1 = h_.post(SNR_CLASS_INFER, descriptor(layout_.infer_prog, 0, 0, true));
+  h_.env.mem.add_error(bad1, bad1 + SNR_DESC_BYTES, true, false);
+  h_.model.inject_error(bad1, SNR_DESC_BYTES, snr::Dir::kRead);
+  h_.doorbell(SNR_CLASS_INFER);
+  latency_.push_back({"inference job preempting the GEMM", h_.last_write_response(), 0});
+  h_.wait_head(SNR_CLASS_INFER, h_.tail(SNR_CLASS_INFER), 200000);
+  h_.env.mem.clear_delays();
+
+  // ONE MORE PREEMPTION, THEN THE TRAINING JOB ENDS
+  const uint64_t i2 = infer_job("inference job after the failed fetches", 2, false);
+  wait_all(3000000);
+  h_.env.mem.clear_errors();
+  h_.model.start_job(snr::CLS_TRAIN);
+  for (unsigned job = 0; job < 4; ++job) {
+    h_.model.start_job(snr::CLS_INFER);
+    h_.model.run_job(snr::CLS_INFER);
+  }
+  h_.model.run_job(snr::CLS_TRAIN);
+  h_.model.clear_injected_errors();
+  h_.expect_status(bad0, SNR_OUTCOME_ERROR, SNR_ERR_DESC, SNR_STATUS_OP_NONE, "failed fetch while training runs");
+  h_.expect_status(i1, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "inference job preempting the GEMM");
+  h_.expect_status(bad1, SNR_OUTCOME_ERROR, SNR_ERR_DESC, SNR_STATUS_OP_NONE, "failed fetch while training is preempted");
+  h_.expect_status(i2, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "inference job after the failed fetches");
+  h_.expect_status(t0, SNR_OUTCOME_DONE, SNR_ERR_NONE, SNR_STATUS_OP_NONE, "looping training job");
+  check_context("after the failed fetches");
+
+  // TRAINING ACTIVE UNDER EVERY INFERENCE JOB
+  // A job is active until its head advance, after its status write, so a
+  // training status write answered after the last inference one shows that
+  // every inference job of the test started under the training job.
+  auto status_answer = [&](uint64_t slot) {
+    uint64_t cycle = 0;
+    for (const auto& b : h_.env.mem.b_log())
+      if (b.addr <= slot + SNR_DESC_STATUS_OFFSET && slot + SNR_DESC_STATUS_OFFSET < b.addr + kBeatBytes * b.beats)
+        cycle = b.response_cycle;
+    return cycle;
+  };
+  const uint64_t last_infer = status_answer(i2);
+  h_.expect(last_infer != 0 && status_answer(t0) > last_infer, "the training job ended before the last inference job");
+
+  // LATENCIES FROM THE BUS
+  for (unsigned j = 0; j < latency_.size(); ++j) {
+    const uint64_t lo = kScratch0 + kInferData + kInferSlot * (j + 1);
+    latency_[j].first_data = probe_.first_burst(latency_[j].eligible, lo, lo + kInferSlot);
+    h_.expect(latency_[j].first_data != 0, latency_[j].name + ": no data burst seen");
+  }
+
+  // EVERY COUNTER AGAINST THE MODEL
+  h_.expect_eq(model_value(SNR_STAT_PREEMPTIONS), 2, "model preemptions, the two inference jobs whose fetch succeeded");
+  c.freeze(write_reg(h_, SNR_REG_STATS_FREEZE, 1).cycle, true);
+  check_counters("frozen after the failed fetches", true, true);
+  h_.env.step(200);
+  check_counters("frozen, 200 cycles later", true);
+}
+
 }  // namespace
 
 SNR_TEST(stats_counters, kGroupSmall, 8000000) {
   StatsTest test(h);
   test.run();
+  h.finish();
+}
+
+SNR_TEST(stats_preempt_fetch_error, kGroupSmall, 4000000) {
+  StatsTest test(h);
+  test.run_fetch_errors();
   h.finish();
 }
 

@@ -571,6 +571,24 @@ void test_statistics() {
   CHECK_EQ(b.status_at(i2), 0xFFFF0000u | (ERR_PRELOAD << 8) | OUT_ERROR);
   CHECK_EQ(b.read(reg::INFER_CTX), kNoOpIndex);
   CHECK_EQ(b.read(reg::INFER_LOOP), 0);
+
+  // under a training job a failed preload is a preemption, a failed fetch is not
+  b.write(reg::STATS_CLEAR, 1);
+  uint64_t t1 = b.submit(CLS_TRAIN);
+  uint64_t i3 = b.submit(CLS_INFER, 0);
+  uint64_t i4 = b.submit(CLS_INFER, 0);
+  m.inject_error(i4, 64, Dir::kRead);
+  CHECK(m.start_job(CLS_TRAIN));
+  CHECK(m.start_job(CLS_INFER));
+  m.run_job(CLS_INFER);
+  CHECK(m.start_job(CLS_INFER));
+  m.run_job(CLS_INFER);
+  m.run_job(CLS_TRAIN);
+  CHECK_EQ(b.status_at(i3), 0xFFFF0000u | (ERR_PRELOAD << 8) | OUT_ERROR);
+  CHECK_EQ(b.status_at(i4), 0xFFFF0000u | (1u << 6) | (ERR_DESC << 8) | OUT_ERROR);
+  CHECK_EQ(b.status_at(t1), kNone | OUT_COMMITTED);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_PREEMPTIONS), 1);
+  CHECK_EQ(b.read(reg::STATS + 8 * STAT_JOBS_INFER), 2);
 }
 
 }  // namespace
