@@ -364,11 +364,15 @@ Job flow
 --------
 
 The descriptor at the head of a class's ring is fetched when the ring is not
-empty, no job of that class is active, and (for training) no commit is in
-progress. If ``preload_ops`` is not 0 the program image is copied
-from ``preload_addr`` to scratchpad lines ``prog_line`` to
-``prog_line + preload_ops - 1``. Those lines must lie inside the class window
-or the job ends with ``ERR_PRELOAD`` before anything is written.
+empty, no job of that class is active, no table command is pending and (for
+inference) no commit is in progress. A job starts in the third cycle after
+the R handshake of its descriptor's last beat, or later while the DMA's
+scratchpad write port still holds requests, and is active from then until
+its head advance (``STATE`` bits 0 and 2). If ``preload_ops`` is not 0 the
+program image is copied from ``preload_addr`` to scratchpad lines
+``prog_line`` to ``prog_line + preload_ops - 1``. Those lines must lie
+inside the class window or the job ends with ``ERR_PRELOAD`` before anything
+is written.
 
 When a training job starts, the shadow configuration set is copied to the
 active set, the loss and norm registers and the step flags are cleared,

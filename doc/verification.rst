@@ -811,7 +811,8 @@ Tests
      - ``CFG_LR`` written one cycle later per run from the training
        doorbell on. The runs that take the write must all come before those
        that do not, with no cycle between, and each must match the model
-       run in that order.
+       run in that order. The last write taken must land in the third cycle
+       after the R handshake of the descriptor's last beat.
      - configuration write in the cycle a training job starts
    * - ``abort_stopping_gemm``, ``abort_stopping_dma``
      - small

@@ -1358,14 +1358,23 @@ SNR_TEST(config_at_start_sweep, kGroupSmall, 20000000) {
     data.insert(data.end(), part.begin(), part.end());
   }
   int64_t last_taken = -1, first_missed = -1;
+  int64_t last_taken_after_r = -1, first_missed_after_r = -1;  // write cycle less the descriptor's last R beat
   bool ordered = true;
   unsigned runs = 0;
+  std::vector<uint64_t> read_ends;
+  const auto chained = h.env.on_axi;
+  h.env.on_axi = [&](const AxiReq& req, const AxiRsp& rsp, bool rst_n) {
+    if (chained) chained(req, rsp, rst_n);
+    if (rst_n && rsp.rvalid && req.rready && rsp.rlast) read_ends.push_back(h.env.cycle());
+  };
   for (int64_t offset = 0; offset < 160; ++offset) {
     h.reset();
     h.env.mem.reseed(bus_seed);
     h.env.axil.reseed(bus_seed + 1);
     const Layout layout = common_setup(h);
     h.mem_load(kScratch0, data);
+    h.env.mem.clear_logs();
+    read_ends.clear();
     const uint32_t g = layout.train_data, w = g + 2, m = w + 2, w2 = m + 2, m2 = w2 + 2, c = m2 + 2;
     Program p;
     p.load(0, kEntryIn, 0x000, 128, 128, 1, g, 2);
@@ -1395,6 +1404,16 @@ SNR_TEST(config_at_start_sweep, kGroupSmall, 20000000) {
     const int64_t landed = static_cast<int64_t>(write.accept_cycle - doorbell);
     const uint32_t act = h.reg_read(SNR_REG_ACT_LR);
     const bool taken = act == lr_new;
+
+    // Reads of one ID return in order, so R burst i answers AR burst i.
+    int64_t after_r = INT64_MIN;
+    const auto& reads = h.env.mem.ar_log();
+    for (size_t i = 0; i < reads.size() && i < read_ends.size(); ++i)
+      if (reads[i].addr == slot) {
+        after_r = static_cast<int64_t>(write.response_cycle - 1) - static_cast<int64_t>(read_ends[i]);
+        break;
+      }
+    h.expect(after_r != INT64_MIN, "no descriptor read seen");
     h.expect(taken || act == q16(0.125), "ACT_LR " + hex32(act) + " is neither the old nor the new value");
 
     // the model takes the write on the side the block chose
@@ -1414,8 +1433,10 @@ SNR_TEST(config_at_start_sweep, kGroupSmall, 20000000) {
     if (taken) {
       if (first_missed >= 0) ordered = false;
       last_taken = landed;
+      last_taken_after_r = after_r;
     } else if (first_missed < 0) {
       first_missed = landed;
+      first_missed_after_r = after_r;
     }
     if (first_missed >= 0 && landed > first_missed + 20) break;
   }
@@ -1426,6 +1447,15 @@ SNR_TEST(config_at_start_sweep, kGroupSmall, 20000000) {
   h.expect(ordered, "a write was taken after an earlier one was missed");
   h.expect(last_taken >= 0 && first_missed > last_taken, "the sweep holds both sides of the job start");
   h.expect(first_missed == last_taken + 1, "no cycle between the last write taken and the first missed");
+  h.env.on_axi = chained;
+
+  // With no scratchpad write waiting, the job starts in the third cycle
+  // after the R handshake of the descriptor's last beat, and a write in
+  // that cycle is taken.
+  std::printf("  last write taken %lld cycles after the descriptor's last R beat, first missed %lld\n",
+              static_cast<long long>(last_taken_after_r), static_cast<long long>(first_missed_after_r));
+  h.expect(last_taken_after_r == 3 && first_missed_after_r == 4,
+           "job start " + std::to_string(last_taken_after_r) + " cycles after the descriptor's last R beat, not 3");
 }
 
 // A training job that starts while an inference job runs is preempted
