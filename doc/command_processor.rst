@@ -253,8 +253,8 @@ hold has ended is still recorded and sent again before anything new goes
 to its engine. Records are dropped when the training job enters STOP.
 
 ``STATE`` bit 1 is set while a training job and an inference job are both
-active. The preemption counter counts inference jobs that start while a
-training job is active.
+active. The preemption counter counts an inference job whose START cycle
+finds a training job active, unless its descriptor fetch failed.
 
 Commit and abort
 ----------------
@@ -308,11 +308,12 @@ invalid and loss bits are 0. The descriptor's interrupt flag is taken from
 the fetched descriptor and is 0 after a failed fetch.
 
 A failed descriptor fetch makes the job active without its start actions
-and ends it at once with ``ERR_DESC`` and op index 0xFFFF. A failed status write still advances
-the head. It raises the error cause and writes ``ERR_DESC``, class and index
-0xFFFF to ``ERR_INFO``. ``ERR_INFO`` is written when a job records its first
-error, at FINAL for a flag error, and at a failed status write. When both
-classes report in one cycle the inference error is kept.
+and ends it at once with ``ERR_DESC`` and op index 0xFFFF. A failed status
+write still advances the head. It raises error cause 3 beside the job's own
+cause (0, 1 or 2 when its flag is set) and writes ``ERR_DESC``, class and
+index 0xFFFF to ``ERR_INFO``. ``ERR_INFO`` is written when a job records
+its first error, at FINAL for a flag error, and at a failed status write.
+When both classes report in one cycle the inference error is kept.
 
 Registers
 ---------
@@ -360,7 +361,8 @@ states. A clear wins over an increment in the same cycle.
 ====================  =====================================================
 counter               event
 ====================  =====================================================
-``PREEMPTIONS``       inference START while a training job is active
+``PREEMPTIONS``       inference START while a training job is active, not
+                      after a failed descriptor fetch
 ``COMMITS``           ``cp_tt_commit``
 ``DISCARDS``          training FINAL with outcome discarded, aborted or
                       error

@@ -241,7 +241,8 @@ n   LO     name                counts
                                streamed activation row
 2   0x210  ``TILES``           GEMM output tiles written
 3   0x218  ``PREEMPTIONS``     inference jobs that start while a training
-                               job is active
+                               job is active (not a job whose descriptor
+                               fetch fails)
 4   0x220  ``COMMITS``         training jobs that end committed
 5   0x228  ``DISCARDS``        training jobs that end discarded, aborted or
                                in error
