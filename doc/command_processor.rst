@@ -24,26 +24,26 @@ Structure
               scratchpad <-- snr_cp_fetch <--> snr_cp_ctx x2 --> snr_cp_seq --> 5 unit op ports
                                                     heads, args     stops, responses
 
-==================  ===========================================================
-module              contents
-==================  ===========================================================
-``snr_cp``          wiring, class interlocks, ``STATE``, error and interrupt merge
-``snr_cp_regs``     AXI4-Lite subordinate, register file, read mux, statistics
-                    HI latches, ``STATS_FREEZE``, shadow and active
-                    configuration, table programming
-``snr_cp_ring``     base, size, head and tail of one ring, slot address
-``snr_cp_job``      job state machine of one class, status word, outcome
-``snr_cp_ctl``      DMA control port, one request at a time, inference first
-``snr_cp_ctx``      program context of one class: fetch ahead, op FIFO, decode,
-                    LOOP, argument registers, op index of ``*_CTX``
-``snr_cp_fetch``    the CP scratchpad read port shared by both contexts
-``snr_cp_seq``      unit slots, wait masks, per-class scoreboards, stop, resume
-``snr_cp_dma_slot`` slot of one DMA engine: two ops in flight, training op
-                    buffers and their records, in program order
-``snr_cp_stats``    statistics counters, open AXI burst counts, inference
-                    latency
-``snr_cp_pkg``      internal types and the register map
-==================  ===========================================================
+===================  ===========================================================
+module               contents
+===================  ===========================================================
+``snr_cp``           wiring, class interlocks, ``STATE``, error and interrupt merge
+``snr_cp_regs``      AXI4-Lite subordinate, register file, read mux, statistics
+                     HI latches, ``STATS_FREEZE``, shadow and active
+                     configuration, table programming
+``snr_cp_ring``      base, size, head and tail of one ring, slot address
+``snr_cp_job``       job state machine of one class, status word, outcome
+``snr_cp_ctl``       DMA control port, one request at a time, inference first
+``snr_cp_ctx``       program context of one class: fetch ahead, op FIFO, decode,
+                     LOOP, argument registers, op index of ``*_CTX``
+``snr_cp_fetch``     the CP scratchpad read port shared by both contexts
+``snr_cp_seq``       unit slots, wait masks, per-class scoreboards, stop, resume
+``snr_cp_dma_slot``  slot of one DMA engine: two ops in flight, training op
+                     buffers and their records, in program order
+``snr_cp_stats``     statistics counters, open AXI burst counts, inference
+                     latency
+``snr_cp_pkg``       internal types and the register map
+===================  ===========================================================
 
 Job flow
 --------
