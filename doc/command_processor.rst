@@ -24,26 +24,26 @@ Structure
               scratchpad <-- snr_cp_fetch <--> snr_cp_ctx x2 --> snr_cp_seq --> 5 unit op ports
                                                     heads, args     stops, responses
 
-==================  ===========================================================
-module              contents
-==================  ===========================================================
-``snr_cp``          wiring, class interlocks, ``STATE``, error and interrupt merge
-``snr_cp_regs``     AXI4-Lite subordinate, register file, read mux, statistics
-                    HI latches, ``STATS_FREEZE``, shadow and active
-                    configuration, table programming
-``snr_cp_ring``     base, size, head and tail of one ring, slot address
-``snr_cp_job``      job state machine of one class, status word, outcome
-``snr_cp_ctl``      DMA control port, one request at a time, inference first
-``snr_cp_ctx``      program context of one class: fetch ahead, op FIFO, decode,
-                    LOOP, argument registers, op index of ``*_CTX``
-``snr_cp_fetch``    the CP scratchpad read port shared by both contexts
-``snr_cp_seq``      unit slots, wait masks, per-class scoreboards, stop, resume
-``snr_cp_dma_slot`` slot of one DMA engine: two ops in flight, training op
-                    buffers and their records, in program order
-``snr_cp_stats``    statistics counters, open AXI burst counts, inference
-                    latency
-``snr_cp_pkg``      internal types and the register map
-==================  ===========================================================
+===================  ===========================================================
+module               contents
+===================  ===========================================================
+``snr_cp``           wiring, class interlocks, ``STATE``, error and interrupt merge
+``snr_cp_regs``      AXI4-Lite subordinate, register file, read mux, statistics
+                     HI latches, ``STATS_FREEZE``, shadow and active
+                     configuration, table programming
+``snr_cp_ring``      base, size, head and tail of one ring, slot address
+``snr_cp_job``       job state machine of one class, status word, outcome
+``snr_cp_ctl``       DMA control port, one request at a time, inference first
+``snr_cp_ctx``       program context of one class: fetch ahead, op FIFO, decode,
+                     LOOP, argument registers, op index of ``*_CTX``
+``snr_cp_fetch``     the CP scratchpad read port shared by both contexts
+``snr_cp_seq``       unit slots, wait masks, per-class scoreboards, stop, resume
+``snr_cp_dma_slot``  slot of one DMA engine: two ops in flight, training op
+                     buffers and their records, in program order
+``snr_cp_stats``     statistics counters, open AXI burst counts, inference
+                     latency
+``snr_cp_pkg``       internal types and the register map
+===================  ===========================================================
 
 Job flow
 --------
@@ -253,8 +253,8 @@ hold has ended is still recorded and sent again before anything new goes
 to its engine. Records are dropped when the training job enters STOP.
 
 ``STATE`` bit 1 is set while a training job and an inference job are both
-active. The preemption counter counts inference jobs that start while a
-training job is active.
+active. The preemption counter counts an inference job whose START cycle
+finds a training job active, unless its descriptor fetch failed.
 
 Commit and abort
 ----------------
@@ -308,11 +308,12 @@ invalid and loss bits are 0. The descriptor's interrupt flag is taken from
 the fetched descriptor and is 0 after a failed fetch.
 
 A failed descriptor fetch makes the job active without its start actions
-and ends it at once with ``ERR_DESC`` and op index 0xFFFF. A failed status write still advances
-the head. It raises the error cause and writes ``ERR_DESC``, class and index
-0xFFFF to ``ERR_INFO``. ``ERR_INFO`` is written when a job records its first
-error, at FINAL for a flag error, and at a failed status write. When both
-classes report in one cycle the inference error is kept.
+and ends it at once with ``ERR_DESC`` and op index 0xFFFF. A failed status
+write still advances the head. It raises error cause 3 beside the job's own
+cause (0, 1 or 2 when its flag is set) and writes ``ERR_DESC``, class and
+index 0xFFFF to ``ERR_INFO``. ``ERR_INFO`` is written when a job records
+its first error, at FINAL for a flag error, and at a failed status write.
+When both classes report in one cycle the inference error is kept.
 
 Registers
 ---------
@@ -360,7 +361,8 @@ states. A clear wins over an increment in the same cycle.
 ====================  =====================================================
 counter               event
 ====================  =====================================================
-``PREEMPTIONS``       inference START while a training job is active
+``PREEMPTIONS``       inference START while a training job is active, not
+                      after a failed descriptor fetch
 ``COMMITS``           ``cp_tt_commit``
 ``DISCARDS``          training FINAL with outcome discarded, aborted or
                       error
