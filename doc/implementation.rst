@@ -55,6 +55,13 @@ whose ports or macros do not fit the default core.
 The configuration uses the slang front end,
 ``SYNTH_ARGS = -noabc`` with an empty ``ADDER_MAP_FILE``, ``CORNERS = WC BC``
 with the RAM macros' Liberty in both corners, and a macro halo of 2 um.
+Hold is repaired to 8 ps above zero (``HOLD_SLACK_MARGIN``) at CTS and after
+global routing, because detailed routing moves a repaired path by a few ps
+and no repair follows it. ``syn/repair_limit.tcl`` raises the resizer's
+limit on inserted buffers from 20% to 100% of the instances for those two
+repairs, because a small unit with wide registered outputs, such as the DMA
+control engine with its 512-bit response, needs one or two hold buffers per
+output bit.
 ``SYNTH_MEMORY_MAX_BITS`` is raised to 65,536 because FIFOs are meant as
 flops. Every single-port RAM goes through ``snr_ram_sp``, which maps arrays
 over 4,096 bits to ``fakeram7_256x256``, and every RAM with one read and one
@@ -135,19 +142,26 @@ hold uncertainty       10 ps
 input delay, max       937.5 ps (30%)             logic on the far side
 input delay, min       62.5 ps (2%)               far flop clock-to-output
 output delay, max      937.5 ps (30%)             logic on the far side
-output delay, min      -62.5 ps                   next stage's hold
+output delay, min      -62.5 ps                   the far side's input delay,
+                                                  min
 input drive            ``BUFx2_ASAP7_75t_R``
+output load            0.58 fF                    a ``BUFx2_ASAP7_75t_R`` input
+                                                  at BC
 =====================  =========================  ===========================
 
-Input delays count from the clock at the first register of the run
-(``set_input_delay -reference_pin``), because a unit's inputs come from flops
-on the same clock tree as its own. Before CTS that is the ideal clock edge.
-After CTS it follows the tree at each corner. Counted from the clock port,
-every flop that takes an input directly fails hold by the whole insertion
-delay. The first layout of the command processor's context
-(``small.snr_cp_ctx``) found 2,595 such endpoints after CTS and stopped at
-the resizer's buffer limit after 3,464 hold buffers, with the worst still at
--80 ps. Output delays count from the clock port.
+Input and output delays count from the clock at the first register of the
+run (``-reference_pin``), because a unit's ports meet flops on the same
+clock tree as its own. Before CTS that is the ideal clock edge. After CTS it
+follows the tree at each corner. Counted from the clock port, every flop
+that takes an input directly fails hold by the whole insertion delay, and
+every output passes hold with that delay to spare. The first layout of the
+command processor's context (``small.snr_cp_ctx``) had input delays counted
+from the port. It found 2,595 such endpoints after CTS and stopped at the
+resizer's buffer limit after 3,464 hold buffers, with the worst still at
+-80 ps. An output must change no earlier than 72.5 ps after the clock at
+its unit's registers (the minimum delay and the hold uncertainty), which is
+the 62.5 ps that the far side's input delay assumes, so at BC every output
+driven straight from a flop gets one or two hold buffers.
 
 The same budgets apply to a module run, where the far side is another unit.
 A path through a module from input to output keeps 40% of the cycle. A path
