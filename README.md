@@ -159,13 +159,6 @@ mutants, formal and coverage.
 | gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 (GEMM, vector, optimizer and commit ops, 8,280 cycles; netlist before the two DMA engines) | `make gate-test` |
 | modules routed at WC and BC | every net routed, no DRC, no negative slack | 28 of 60 runs pass on the release tree, worst setup +39.8 ps (`snr_dma_agen`) | `make pnr-<run>` |
 
-Before the scratchpad request slices, the worst paths of both builds
-crossed the scratchpad arbiter. With the slices, the small build's worst
-paths run inside the command processor, the DMA and the optimizer, with
-1.25 ns to spare before placement, and the large build's worst path is an
-unbuffered fanout from the GEMM configuration register to the 32
-requantizers, with 0.92 ns to spare.
-
 The step figures come from the step test's own statistics samples. The
 DMA bandwidth, vector and optimizer rates are in `doc/dma.rst`,
 `doc/vector_unit.rst` and `doc/optimizer.rst`, and the synthesis and
