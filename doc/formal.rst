@@ -164,9 +164,12 @@ Properties
   access falls between the read and the write of the merge.
 * For one watched line and byte, every read returns the value of the last
   write to that byte granted before the read, whichever ports they came
-  through, with full and partial writes mixed. A reset that catches a write
-  on its way to the RAM makes the byte unknown, and one that does not leaves
-  it known, because reset keeps the RAM.
+  through, with full and partial writes mixed. Reset keeps the RAM, and the
+  bank carries out the access it holds at the first edge of reset. A full
+  write granted in the cycle before reset, or a partial write granted two
+  cycles before, leaves the byte known, and only a partial write granted in
+  the cycle before makes it unknown. The properties of the bank register
+  also hold in that first cycle of reset.
 
 ``snr_tvt``, for two watched entries and every request:
 
@@ -350,7 +353,7 @@ that rewrite.
      - counterexample, step 10
    * - ``spad.ctl_prove``
      - bank open during the read half of a partial write
-     - counterexample, step 2
+     - counterexample, step 4
    * - ``spad.ctl_prove``
      - read data returned to the next port
      - undecided

@@ -87,9 +87,9 @@ requests the bank that the line of its slice head maps to. In each cycle in whic
 it grants the first requesting port found by counting upward, cyclically,
 from the port after the one it granted last. After reset the search starts at
 port 0. The pointer moves only on a grant, and a closed bank grants nothing.
-A bank is closed while reset is asserted and in the cycle after it grants a
-partial write. A partial write therefore costs two bank cycles and every
-other request one.
+A bank is closed in the cycle after it grants a partial write, and it grants
+nothing while reset is asserted because every slice is then empty. A partial
+write therefore costs two bank cycles and every other request one.
 
 A waiting slice head is granted after at most nine grants to other ports of
 the same bank, so it waits at most 18 cycles when every other grant is a
@@ -173,15 +173,61 @@ defined only in the cycle after a read, and the bank uses it only then.
 Reset
 -----
 
-Reset clears the slices, the arbiters, the bank registers' valid bits, the
-partial-write state, every response valid and the fence. Requests in
-flight, including those waiting in a slice, are dropped and their responses
-are never presented. A write granted in the cycle before reset asserts (or,
-for a partial write, in either of the two cycles before) may or may not
-reach the RAM. RAM contents are kept. No port is ready while reset is
-asserted, nor in the first cycle after it, because ready is a flop that is
-set by the first clock edge after reset. A request presented in the first
-cycle after reset is taken in the second and served normally.
+Reset clears the slices, the arbiters, every response valid and the fence
+as soon as ``rst_n`` falls. Requests in flight, including those waiting in
+a slice, are dropped and their responses are never presented. RAM contents
+are kept. No port is ready while reset is asserted, nor in the first cycle
+after it, because ready is a flop that is set by the first clock edge after
+reset. A request presented in the first cycle after reset is taken in the
+second and served normally.
+
+The bank register is the exception. Its valid and merge flops drive the
+RAM's ``ce``, ``we`` and write data select, so they reset synchronously, at
+the first rising edge of ``clk`` while ``rst_n`` is low, and leave reset in
+the same cycle as the rest of the block. Every RAM input therefore changes
+only just after an edge, and the macro's 50 ps setup and hold windows are
+met however reset falls. The RAM carries out the access that the bank
+register holds at the first edge of reset and sees no access after it
+until reset ends. For a reset that asserts in cycle ``r``:
+
+* a full write granted in cycle ``r - 1`` or earlier, and a partial write
+  granted in ``r - 2`` or earlier, reach the RAM, the last of them at the
+  first edge of reset;
+* a partial write granted in ``r - 1`` is read at that edge and never
+  merged, so its line is unchanged.
+
+A reset that falls within the setup time of the flops before an edge may be
+seen by the bank register one edge later. The merge of a partial write
+granted in ``r - 1`` is then also written, and a request granted in cycle
+``r`` may be carried out. Either way the RAM sees only whole accesses of
+granted requests. A partial write granted in the cycle before reset asserts,
+and a write granted in the cycle in which it asserts, may or may not reach
+the RAM. Every other write granted before reset reaches it, and no other
+byte changes.
+
+This relies on the order in which reset arrives. The valid and merge flops
+see ``rst_n`` through one gate, while the request fields of the bank
+register see it only through the slice and arbiter flops that it clears,
+several gates further on. ``rst_n`` is kept out of the grant for the same
+reason. No constraint in the SDC checks this order, so the routed reset tree
+must keep it.
+
+``rst_n`` must stay low across at least one rising edge of ``clk``, which
+the reset synchronizer ensures because it releases at the second edge after
+its input rises. If the clock is stopped while reset is asserted, the bank
+register keeps its request and the RAM inputs stay still. The first edge
+after the clock restarts falls in reset, carries out the held access as the
+missed edge would have done, and clears the register. A held merge takes
+the read data that the wrapper still holds from its read, because both the
+flop array and the macro keep their output until the next edge. The access
+runs once, so contents are not harmed.
+
+Every input of a RAM whose contents the specification keeps across reset
+follows the same rule. The scratchpad banks are the only such RAMs. The
+other RAM wrappers hold the vector unit's function tables, which are
+invalid after reset, and the FIFOs, skid buffers and corner-turn buffers of
+the GEMM and vector units, whose contents reset drops, so their controls
+keep asynchronous resets.
 
 Assertions
 ----------
@@ -193,7 +239,11 @@ waiting at most 18 cycles, a response exactly four cycles after each read
 grant, only reads on a read port and no response on a write port. On every
 bank it checks one grant per cycle and no grant in the cycle after a
 partial write. During reset it checks that no port is ready and no
-response is valid. ``snr_spad_fence_chk`` checks that a unit never answers
+response is valid. ``snr_spad_bank_chk`` checks on every bank that an
+access or merge loaded while ``rst_n`` was high reaches the RAM at the next
+edge, a merge with its write enable, even if reset asserts in between. It
+also checks that the RAM sees no access without a grant and none from the
+second edge of reset on. ``snr_spad_fence_chk`` checks that a unit never answers
 while its previous answer is still held. The bound checkers of ``snr_rr_arb`` and ``snr_ram_sp`` add a one-hot
 grant, fairness within N grants, and known, in-range RAM addresses.
 

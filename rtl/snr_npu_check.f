@@ -5,6 +5,7 @@ check/snr_fifo_chk.sv
 check/snr_fifo_ram_chk.sv
 check/snr_rr_arb_chk.sv
 check/snr_spad_chk.sv
+check/snr_spad_bank_chk.sv
 check/snr_spad_fence_chk.sv
 check/snr_opt_chk.sv
 check/snr_cp_chk.sv

@@ -258,32 +258,41 @@ module snr_spad_prop
     logic [SPAD_PORTS-1:0] watch_read;
     logic [           7:0] write_byte;
     logic                  write_hit;
+    logic                  write_partial;
     logic                  known_q = 1'b0;  // the byte has a value the block must return
     logic [           7:0] value_q;
     logic [           1:0] landing_q = '0;  // a write to the byte has not reached the RAM yet
+    logic                  partial_q;  // the write taken last cycle is a partial one
+    logic                  run_q = 1'b0;  // rst_n was high last cycle
 
     always_comb begin
-      write_hit  = 1'b0;
-      write_byte = '0;
+      write_hit     = 1'b0;
+      write_byte    = '0;
+      write_partial = 1'b0;
       for (int p = 0; p < SPAD_PORTS; p++) begin
         watch_write[p] = take[p] && head[p].write &&
             (head[p].line[ADDR_W-1:0] == watch_line) && head[p].mask[BYTE_SEL];
         watch_read[p] = take_read[p] && (head[p].line[ADDR_W-1:0] == watch_line);
         if (watch_write[p]) begin
-          write_hit  = 1'b1;
-          write_byte = head[p].data[BYTE_SEL*8+:8];
+          write_hit     = 1'b1;
+          write_byte    = head[p].data[BYTE_SEL*8+:8];
+          write_partial = take_partial[p];
         end
       end
     end
 
-    // A reset drops writes still on their way to the RAM, so the byte is
-    // unknown after a reset that catches one.
+    // The access stage finishes what it holds at the first edge of reset.
+    // A full write taken in the cycle before lands, and so does the merge of
+    // a partial write taken two cycles before. A partial write taken in the
+    // cycle before is read and never merged, so the byte becomes unknown.
     always_ff @(posedge clk) begin
+      run_q <= rst_n;
       if (!rst_n) begin
-        if (landing_q != '0) known_q <= 1'b0;
+        if (landing_q[0] && partial_q) known_q <= 1'b0;
         landing_q <= '0;
       end else begin
         landing_q <= {landing_q[0], write_hit};
+        partial_q <= write_partial;
         if (write_hit) begin
           known_q <= 1'b1;
           value_q <= write_byte;
@@ -340,7 +349,9 @@ module snr_spad_prop
             ) == SPAD_BANK_W'(b)) && known_q && (landing_q == '0)) begin
           assert (ram_byte == value_q);
         end
-        if (rst_n && (bank_of(SPAD_LINE_W'(watch_line)) == SPAD_BANK_W'(b))) begin
+        // The stage keeps its request into the first cycle of reset, so
+        // these also hold there.
+        if ((rst_n || run_q) && (bank_of(SPAD_LINE_W'(watch_line)) == SPAD_BANK_W'(b))) begin
           // a write on its way to the watched byte is the one last taken
           if (acc_on_watch && (u_dut.g_bank[b].u_bank.acc_full_q ||
                                u_dut.g_bank[b].u_bank.acc_mask_q[BYTE_SEL])) begin

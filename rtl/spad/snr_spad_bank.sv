@@ -23,9 +23,11 @@ module snr_spad_bank
   logic                  bank_take;
   logic                  rmw_hold;
 
-  // The bank takes nothing while in reset, or in the read cycle of a partial
-  // write, so that the merged write follows the read with no access between.
-  assign bank_open       = rst_n && !rmw_hold;
+  // The bank takes nothing in the read cycle of a partial write, so that the
+  // merged write follows the read with no access between. rst_n is left out
+  // because the slices are empty in reset, and a direct path to the request
+  // fields could load half a request when reset falls just before an edge.
+  assign bank_open       = !rmw_hold;
   assign bank_take       = bank_open && (port_bank_valid != '0);
   assign bank_port_ready = bank_open ? arb_gnt : '0;
 
@@ -76,7 +78,11 @@ module snr_spad_bank
 
   assign rmw_hold = acc_valid_q && acc_write_q && !acc_full_q && !acc_merge_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // These two drive the RAM enables and the write data select, so they reset
+  // synchronously and change only just after an edge. An asynchronous clear
+  // would move ce and we inside the macro's setup and hold window.
+  // verilator lint_off SYNCASYNCNET
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       acc_valid_q <= 1'b0;
       acc_merge_q <= 1'b0;
@@ -85,6 +91,7 @@ module snr_spad_bank
       acc_merge_q <= rmw_hold;
     end
   end
+  // verilator lint_on SYNCASYNCNET
 
   always_ff @(posedge clk) begin
     if (bank_take) begin
