@@ -219,6 +219,11 @@ fixed seed. Its phases are:
   lines;
 * forty resets in mid-traffic, with requests held through reset on some and
   every idle port requesting in the first cycle after it;
+* resets asserted between two clock edges, with the clock high and with it
+  low, in the RAM cycle of a read, of either cycle of a partial write and of
+  a full write on four banks, where the pins of the bank's RAM wrapper (and
+  in the large build of its macros) must not change before the next rising
+  edge and the lines are read back afterwards;
 * random traffic after the resets.
 
 Each phase drains its traffic, and a port or slice head waiting more than

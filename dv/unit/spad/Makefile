@@ -25,6 +25,7 @@ small_BYTES := 262144
 small_EXTRA :=
 large_BYTES := 2097152
 large_EXTRA := -DSNR_ASAP7 fakeram7_256x256.sv
+large_CFLAGS := -DTB_SPAD_ASAP7
 
 .PHONY: run build
 .SECONDARY:
@@ -46,5 +47,5 @@ $(BUILD_DIR)/%/Vtb_spad_top: $(SOURCES) tb_spad.cpp fakeram7_256x256.sv
 	mkdir -p $(BUILD_DIR)/$*
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --cc --exe --build -j 2 \
 	  --Mdir $(BUILD_DIR)/$* --top-module tb_spad_top -GSPAD_BYTES=$($*_BYTES) \
-	  -CFLAGS "-O2 -DTB_SPAD_BYTES=$($*_BYTES)" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
+	  -CFLAGS "-O2 -DTB_SPAD_BYTES=$($*_BYTES) $($*_CFLAGS)" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
 	  $($*_EXTRA) $(SOURCES) tb_spad.cpp

@@ -27,6 +27,7 @@ constexpr int kReqBits = 16 + 1 + 64 + 512;
 constexpr uint32_t kLines = TB_SPAD_BYTES / kLineBytes;
 constexpr uint64_t kFullMask = ~0ull;
 constexpr int kMaxWait = 64;
+constexpr int kMacros = TB_SPAD_BYTES / 1024 / 256 * 2;
 
 enum Port { STG_A, STG_B, ARR_W, VEC_R, VEC_W, OPT_R, OPT_W, DMA_R, DMA_W, CP_R };
 constexpr bool kReadPort[kPorts] = {true, true, false, true, false, true, false, true, false, true};
@@ -85,6 +86,30 @@ struct WriteRecord {
   bool partial;
 };
 
+// RAM PROBES
+// One pin group of the probed bank. A macro group holds unit_bits per macro,
+// macro 2r + c being the one in tile row r and column c.
+struct PinField {
+  const char* name;
+  int unit_bits;
+  std::vector<uint32_t> words;
+};
+using RamPins = std::vector<PinField>;
+enum { kPinCe, kPinWe, kPinAddr, kPinWdata, kPinMacroCe, kPinMacroWe };
+
+template <typename T>
+std::vector<uint32_t> words_of(const T& value) {
+  uint64_t bits = value;
+  return {static_cast<uint32_t>(bits), static_cast<uint32_t>(bits >> 32)};
+}
+
+template <std::size_t N>
+std::vector<uint32_t> words_of(const VlWide<N>& value) {
+  return std::vector<uint32_t>(value.m_storage, value.m_storage + N);
+}
+
+bool bit_of(const std::vector<uint32_t>& words, int bit) { return words[bit / 32] >> (bit % 32) & 1; }
+
 class Bench {
  public:
   explicit Bench(VerilatedContext* context) : context_(context), top_(new Vtb_spad_top{context}) {
@@ -97,6 +122,30 @@ class Bench {
   int errors() const { return errors_; }
   uint64_t cycle() const { return cycle_; }
   PortState& port(int p) { return ports_[p]; }
+  uint64_t known(uint32_t line) const { return known_[line]; }
+  uint64_t grants(int bank) const { return grants_[bank]; }
+  uint64_t grant_cycle(int bank) const { return grant_cycle_[bank]; }
+
+  void probe(int bank) {
+    top_->probe_bank = bank;
+    top_->eval();
+  }
+
+  RamPins ram_pins() const {
+    RamPins pins = {
+        {"RAM ce", 0, words_of(top_->probe_ram_ce)},
+        {"RAM we", 0, words_of(top_->probe_ram_we)},
+        {"RAM addr", 0, words_of(top_->probe_ram_addr)},
+        {"RAM wdata", 0, words_of(top_->probe_ram_wdata)},
+    };
+#ifdef TB_SPAD_ASAP7
+    pins.push_back({"ce_in", 1, words_of(top_->probe_macro_ce)});
+    pins.push_back({"we_in", 1, words_of(top_->probe_macro_we)});
+    pins.push_back({"addr_in", 8, words_of(top_->probe_macro_addr)});
+    pins.push_back({"wd_in", 256, words_of(top_->probe_macro_wd)});
+#endif
+    return pins;
+  }
 
   void error(const std::string& what) {
     if (errors_ < 20) std::printf("ERROR cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), what.c_str());
@@ -141,6 +190,12 @@ class Bench {
 
   // One clock cycle. New requests come from gen for idle ports.
   void step(const std::function<bool(int, Request&)>& gen) {
+    fall(gen);
+    rise();
+  }
+
+  // The low half of a cycle, up to the checks of the outputs.
+  void fall(const std::function<bool(int, Request&)>& gen) {
     for (int p = 0; p < kPorts; p++) {
       PortState& ps = ports_[p];
       if (!ps.active && gen(p, ps.req)) {
@@ -168,6 +223,15 @@ class Bench {
     for (int p = 0; p < kPorts; p++) want_idle |= ports_[p].slice.empty() ? (1u << p) : 0;
     if ((top_->req_idle & 0x3FF) != want_idle) error("slice idle flags differ from the model");
 
+    check_responses();
+  }
+
+  void fall() {
+    fall([](int, Request&) { return false; });
+  }
+
+  // The rest of the cycle, through the rising edge that ends it.
+  void rise() {
     // ARBITRATION MODEL
     // Banks grant among slice heads. A port's own requests leave its slice
     // in order, so its reads are answered in order.
@@ -182,6 +246,8 @@ class Bench {
           if (!slice.empty() && bank_of(slice.front().line) == b) {
             take |= 1u << p;
             last_[b] = p;
+            grants_[b]++;
+            grant_cycle_[b] = cycle_;
             next_lock[b] = slice.front().write && slice.front().mask != kFullMask;
             break;
           }
@@ -189,8 +255,6 @@ class Bench {
       }
     }
     for (int b = 0; b < kBanks; b++) lock_[b] = next_lock[b];
-
-    check_responses();
 
     // BANK ACCESS
     // Reads see memory before this cycle's writes. Both can not name one
@@ -310,6 +374,8 @@ class Bench {
   std::deque<WriteRecord> writes_;
   int last_[kBanks] = {};
   bool lock_[kBanks] = {};
+  uint64_t grants_[kBanks] = {};
+  uint64_t grant_cycle_[kBanks] = {};
   bool in_reset_ = false;
   uint64_t cycle_ = 0;
   int errors_ = 0;
@@ -347,6 +413,16 @@ struct Traffic {
 void drain(Bench& bench) {
   for (int i = 0; i < 200 && !bench.drained(); i++) bench.idle(1);
   if (!bench.drained()) bench.error("traffic did not drain");
+}
+
+void send(Bench& bench, int port, const Request& request) {
+  bool sent = false;
+  bench.step([&](int p, Request& r) {
+    if (p != port || sent) return false;
+    r = request;
+    sent = true;
+    return true;
+  });
 }
 
 // PHASES
@@ -467,6 +543,147 @@ void resets(Bench& bench, uint64_t seed, int rounds) {
   drain(bench);
 }
 
+// Reset falling between two clock edges while a bank's RAM is in its
+// access cycle. The macros sample their pins at the next rising edge, and a
+// pin that moves with rst_n can break their setup time. The pins are compared
+// because zero-delay simulation cannot show the row that this corrupts.
+void reset_cuts(Bench& bench, uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  struct Cut {
+    const char* name;
+    bool write;
+    bool partial;
+    int stage;  // grant to the wanted RAM cycle
+    bool we;
+  };
+  const Cut cuts[] = {
+      {"read", false, false, 1, false},
+      {"partial write, read cycle", true, true, 1, false},
+      {"partial write, merge cycle", true, true, 2, true},
+      {"full write", true, false, 1, true},
+  };
+  const int banks[] = {0, 6, 9, 15};
+  const int readers[] = {VEC_R, OPT_R, DMA_R, CP_R, STG_A, STG_B};
+  const int writers[] = {ARR_W, VEC_W, OPT_W, DMA_W};
+  constexpr uint32_t kRows = kLines / kBanks;
+  std::vector<Request> touched;
+  int total = 0;
+  int held = 0;
+
+  for (int bank : banks) {
+    bench.probe(bank);
+    int slot = 0;
+    for (const Cut& cut : cuts) {
+      for (bool low : {false, true}) {
+        char label[96];
+        std::snprintf(label, sizeof label, "bank %d %s, reset with clock %s", bank, cut.name, low ? "low" : "high");
+        uint32_t row = static_cast<uint32_t>(rng() % (kRows / 8)) * 8 + static_cast<uint32_t>(slot);  // own row per cut
+        slot++;
+        total++;
+
+        // KNOWN CONTENTS
+        Request request;
+        request.line = line_in_bank(bank, row);
+        request.write = true;
+        request.mask = kFullMask;
+        for (auto& byte : request.data) byte = static_cast<uint8_t>(rng());
+        send(bench, DMA_W, request);
+        drain(bench);
+        bench.idle(4);
+
+        // ACCESS TO CUT
+        request.write = cut.write;
+        request.mask = !cut.write ? 0 : cut.partial ? (rng() | 1) & ~(1ull << 63) : kFullMask;
+        for (auto& byte : request.data) byte = static_cast<uint8_t>(rng());
+        int port = cut.write ? writers[total % 4] : readers[total % 6];
+        uint64_t grants = bench.grants(bank);
+        send(bench, port, request);
+        for (int i = 0; i < 4 && bench.grants(bank) == grants; i++) bench.idle(1);
+        if (bench.grants(bank) == grants) {
+          bench.error(std::string(label) + ": the model never granted the access");
+          drain(bench);
+          continue;
+        }
+        uint64_t access = bench.grant_cycle(bank) + cut.stage;
+        while (bench.cycle() < access) bench.idle(1);
+        if (low) bench.fall();
+
+        // WANTED STATE
+        RamPins before = bench.ram_pins();
+        bool ce = bit_of(before[kPinCe].words, 0);
+        bool we = bit_of(before[kPinWe].words, 0);
+        uint32_t addr = before[kPinAddr].words[0];
+        if (!ce || we != cut.we || addr != row) {
+          char text[160];
+          std::snprintf(text, sizeof text, "%s: RAM ce %d we %d addr 0x%x, wanted ce 1 we %d addr 0x%x", label, ce, we,
+                        addr, cut.we, row);
+          bench.error(text);
+        }
+#ifdef TB_SPAD_ASAP7
+        int enabled = 0;
+        for (int m = 0; m < kMacros; m++) {
+          if (!bit_of(before[kPinMacroCe].words, m)) continue;
+          enabled++;
+          if (bit_of(before[kPinMacroWe].words, m) != cut.we) bench.error(std::string(label) + ": macro we_in differs from RAM we");
+        }
+        if (enabled == 0) bench.error(std::string(label) + ": no macro has ce_in high");
+#endif
+
+        // RESET BETWEEN EDGES
+        bench.reset_assert();
+        RamPins after = bench.ram_pins();
+        std::string changed;
+        for (size_t f = 0; f < before.size(); f++) {
+          int bits = static_cast<int>(before[f].words.size()) * 32;
+          for (int bit = 0; bit < bits; bit++) {
+            if (bit_of(before[f].words, bit) == bit_of(after[f].words, bit)) continue;
+            char text[64];
+            if (before[f].unit_bits) {
+              int macro = bit / before[f].unit_bits;
+              std::snprintf(text, sizeof text, "%s of macro row %d col %d", before[f].name, macro / 2, macro % 2);
+            } else {
+              std::snprintf(text, sizeof text, "%s", before[f].name);
+            }
+            changed += changed.empty() ? text : std::string(", ") + text;
+            break;
+          }
+        }
+        if (changed.empty()) {
+          held++;
+        } else {
+          bench.error(std::string(label) + ": falling rst_n changed " + changed);
+        }
+
+        if (low) bench.rise();
+        bench.idle(2);
+        bench.reset_release();
+        bench.idle(1);
+        touched.push_back(request);
+      }
+    }
+  }
+  std::printf("reset cuts: %d of %d held the RAM pins\n", held, total);
+
+  // READ-BACK
+  // A cut write may or may not land, but the bytes outside the mask of a
+  // cut partial write are covered by no allowance and must still be known.
+  for (const Request& r : touched) {
+    if (r.write && (bench.known(r.line) | r.mask) != kFullMask) {
+      bench.error("line " + std::to_string(r.line) + ": the model lost bytes outside the mask of a cut write");
+    }
+  }
+  size_t next = 0;
+  while (next < touched.size()) {
+    bench.step([&](int p, Request& r) {
+      if (!kReadPort[p] || next >= touched.size()) return false;
+      r = Request{};
+      r.line = touched[next++].line;
+      return true;
+    });
+  }
+  drain(bench);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -499,6 +716,7 @@ int main(int argc, char** argv) {
       {"bank conflicts", [&] { bank_conflicts(bench, seed * 100 + 3, 6000); }},
       {"throughput", [&] { throughput(bench, seed * 100 + 4, 2000); }},
       {"reset", [&] { resets(bench, seed * 100 + 5, 40); }},
+      {"reset cuts", [&] { reset_cuts(bench, seed * 100 + 7); }},
       {"random after reset", [&] { random_traffic(bench, seed * 100 + 6, 10000); }},
   };
   for (const auto& phase : phases) {
