@@ -45,6 +45,7 @@ RTL := \
   rtl/check/snr_ram_sp_chk.sv \
   rtl/check/snr_ram_1r1w_chk.sv \
   rtl/check/snr_spad_chk.sv \
+  rtl/check/snr_spad_bank_chk.sv \
   rtl/check/snr_gemm_chk.sv \
   rtl/check/snr_pe_chk.sv \
   rtl/check/snr_array_chk.sv \

@@ -19,6 +19,7 @@ SOURCES := \
   $(RTL)/check/snr_ram_sp_chk.sv \
   $(RTL)/check/snr_rr_arb_chk.sv \
   $(RTL)/check/snr_spad_chk.sv \
+  $(RTL)/check/snr_spad_bank_chk.sv \
   tb_spad_top.sv
 
 small_BYTES := 262144
