@@ -855,10 +855,10 @@ gap between inference lines and see the class pending again at its end. The
 DMA now counts queued lines per class, and the failing seeds pass. Seed 2
 stays in CI as ``rand_scenario_s2``.
 
-The ``make soak SEEDS=10`` run on the small build at the end of the work
-that added the checks of stopped jobs and the aims at the commit gave the
-results below. The known-failure group was then empty. The runs after the
-drain fix and before these changes had also passed 40 of 40.
+``make soak SEEDS=10`` on the small build of the release tree, with the
+two DMA engines, the scratchpad bank's RAM controls reset at a clock edge
+and the model's count of preemptions, gave the results below. The
+known-failure group was empty.
 
 =================  ====  ======
 test               runs  failed
@@ -879,58 +879,60 @@ The cover points of that run, summed over its 50 runs:
    * - cover point
      - count
    * - ops of every kind (fewest: ``vec_mse``)
-     - 402 or more
+     - 436 or more
    * - vector ops writing their output over their first input
-     - 1,847
+     - 1,796
    * - ops free to overlap an earlier op of another unit
-     - 58,191
-   * - inference doorbell with DMA, GEMM, vector, optimizer busy in training
-     - 202, 52, 89, 7
+     - 69,156
+   * - inference doorbell with the load engine, store engine, GEMM, vector
+       unit, optimizer busy in training
+     - 224, 134, 90, 163, 27
    * - inference doorbell with no unit busy
-     - 102
+     - 96
    * - doorbell while training preempted
-     - 492
+     - 354
    * - inference ring wrap while training preempted
-     - 427
-   * - abort with training running (DMA, GEMM, vector, optimizer busy)
-     - 69 (47, 7, 24, 1)
+     - 308
+   * - abort with training running (load engine, store engine, GEMM,
+       vector unit, optimizer busy)
+     - 86 (39, 37, 17, 15, 6)
    * - abort with training preempted, with no training job
-     - 104, 0
+     - 67, 2
    * - aimed abort in the commit before the flip (step aborted)
-     - 19
+     - 21
    * - aimed abort at or after the flip, before the status write (step
        committed)
-     - 49
+     - 36
    * - aimed doorbell in the commit (new step pinned), ahead of it (old
        step pinned)
-     - 46, 8
+     - 48, 12
    * - aims skipped because other work was open, aims that landed outside
        the commit
-     - 74, 6
+     - 69, 12
    * - configuration write near a training start, taken, not taken, either
-     - 8, 0, 27
+     - 4, 1, 23
    * - write error reported at the store, at the ``END`` or ``COMMIT``
-     - 84, 0
+     - 88, 0
    * - training write error responses held, doorbells behind them
-     - 23, 9
+     - 25, 6
    * - reset with reads open
      - 11 of 30
    * - ``ERR_INFO`` exact, one of several
-     - 28, 0
+     - 31, 0
    * - ``TABLE_STATUS`` one of several, ``ACT_*`` one of two sets
-     - 92, 4
+     - 99, 4
    * - ``LOSS``, ``NORM`` and ``STEP_FLAGS`` bounded by a stopped step,
        statistics bounded by stopped jobs
-     - 39, 80
+     - 31, 121
    * - step registers compared at a step's end, not compared because the
        next step was fetched
-     - 58, 216
+     - 61, 198
    * - stopped steps whose shadows were checked, left to the next step
-     - 224, 0
+     - 217, 0
    * - training committed, discarded, done, aborted, error
-     - 193, 190, 122, 183, 41
+     - 189, 193, 130, 166, 51
    * - inference done, error
-     - 810, 115
+     - 800, 126
 
 The random aborts written when ``STATE`` shows a commit still never saw
 one, because the drain and flip last about ten cycles from the step's last

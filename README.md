@@ -149,7 +149,7 @@ mutants, formal and coverage.
 | one training step of the mini case (T = 32, D = 64) on the RTL | bit for bit with the model | matches | `make test` (`step_mini`) |
 | twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | with two DMA engines the first 7 steps match (the run was stopped, see known issues); with one DMA unit 20 of 20 steps matched, loss down 41.6% | `make train20` |
 | random top-level programs of both classes with preemption, aborts, bus errors, configuration writes and reset, small build | every run matches the model | 50 of 50 runs (5 tests, seeds 1 to 10) | `make soak SEEDS=10` |
-| the same, large build | every run matches the model | 30 of 30 runs (5 tests, seeds 1 to 6) | `make soak BUILD=large SEEDS=6` |
+| the same, large build | every run matches the model | 30 of 30 runs (5 tests, seeds 1 to 6) on the design before the two DMA engines, not run on the release tree (see known issues) | `make soak BUILD=large SEEDS=6` |
 | RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 100.0% lines, 99.2% branches, 51 of 51 cover-point rows, 139 of 139 cover statements hit | `make coverage` |
 | mutants | every one caught, at most two waived | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 22 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
