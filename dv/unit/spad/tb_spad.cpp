@@ -624,7 +624,9 @@ void reset_cuts(Bench& bench, uint64_t seed) {
         for (int m = 0; m < kMacros; m++) {
           if (!bit_of(before[kPinMacroCe].words, m)) continue;
           enabled++;
-          if (bit_of(before[kPinMacroWe].words, m) != cut.we) bench.error(std::string(label) + ": macro we_in differs from RAM we");
+          if (bit_of(before[kPinMacroWe].words, m) != cut.we) {
+            bench.error(std::string(label) + ": macro we_in differs from RAM we");
+          }
         }
         if (enabled == 0) bench.error(std::string(label) + ": no macro has ce_in high");
 #endif
