@@ -179,13 +179,16 @@ timed in the routed check.
 Synthesis
 ---------
 
-Both builds were synthesized from clean folders on the release tree, with
-the flop arrays on register-file macros and the two DMA engines:
+Both builds were synthesized from clean folders, with the flop arrays on
+register-file macros and the two DMA engines. The small build ran on the
+release tree, and the large build on the tree before the scratchpad bank's
+RAM controls were given a reset at the clock edge, which changes only the
+bank controllers:
 
 ==========  ==========  =======  ======  ============  ========  ========  =======
 run         cells       flops    macros  area (um2)    WNS (ps)  TNS (ps)  failing
 ==========  ==========  =======  ======  ============  ========  ========  =======
-``small``   1,335,435   159,769  61      294,731       +1,103.6  0         0
+``small``   1,336,379   159,769  61      294,663       +1,103.6  0         0
 ``large``   4,915,727   443,883  376     1,447,815     +637.8    0         0
 ==========  ==========  =======  ======  ============  ========  ========  =======
 
@@ -262,8 +265,8 @@ unit                      small               large
 ``u_gemm/u_ctl``          14,173     1,174    13,527     1,158
 ``u_opt``                 192,083    16,687   192,213    16,687
 ``u_opt/g_lane[*]``       134,956    6,492    135,208    6,492
-``u_spad``                215,224    34,596   352,493    34,708
-``u_spad/g_bank[*]``      138,160    26,480   275,008    26,592
+``u_spad``                216,168    34,596   352,493    34,708
+``u_spad/g_bank[*]``      139,104    26,480   275,008    26,592
 ``u_cp``                  93,752     15,838   92,985     15,838
 ``u_cp/u_seq``            35,414     6,604    35,168     6,604
 ``u_dma``                 81,885     11,198   83,303     11,198
@@ -276,8 +279,11 @@ unit                      small               large
 top level                 2,204      0        2,204      0
 ========================  =========  =======  =========  =======
 
-Both columns are the release tree. Against the small run before it, the two DMA engines and the command
-processor's engine slots added 19,441 and 23,101 cells, and the vector
+The columns come from the two runs above. The synchronous reset of the
+bank controllers' valid and merge flops added 59 cells to each of the 16
+banks of the small build. Before it, against the small run before that, the
+two DMA engines and the command processor's engine slots added 19,441 and
+23,101 cells, and the vector
 unit's changes since then (the phase order with its pipelined per-row math,
 and the read queue on macros) added 32,703.
 Against the large run before the slices, the array lost 32,637 flops to the
@@ -300,20 +306,14 @@ unit               slack (ps)  path
 ``u_gemm``         +1,497.6    ``u_gemm.u_ctl/ctl_cfg`` to the requantizer's ``part1_q``
 ``u_tvt``          +1,755.5    ``u_cp/g_class[0].u_ctx/u_op_fifo.rd_ptr_q`` to
                                ``u_tvt/tt_cp_dirty``
-``u_spad``         +1,758.7    ``g_bank[8].u_bank/acc_merge_q`` to the command processor
-                               port's slice request
+``u_spad``         +1,985.2    the array write slice's count to the DMA write slice's
+                               ready
 ``u_fence``        +2,563.1    the DMA write slice's count to the load engine's answer queue
 ``u_reset_sync``   +2,945.8    within the synchronizer
 =================  ==========  ==============================================================
 
-In the ``make synth-small`` run, the list of the worst path per pair of
-start and end signals came out empty. The same script run again by hand
-in OpenSTA on the same netlist filled it, with the ten pairs headed by the
-two paths of the table above, so we did not find why the first run left it
-empty.
-
-On the large build of the release, with the five modules as Liberty
-models:
+On the large build, on the tree before the bank change, with the five
+modules as Liberty models:
 
 =================  ==========  ==============================================================
 unit               slack (ps)  path
