@@ -213,7 +213,7 @@ build's parameters or at the reduced sizes given in
 - Area fell less than hoped, and the two DMA engines added some back. The
   small build went from 1,299,208 to 1,269,725 cells and from 155,325 to
   150,211 flops with the flop enables and macros of the array and the
-  optimizer, and is 1,335,435 cells and 159,769 flops with the two engines:
+  optimizer, and is 1,336,379 cells and 159,769 flops on the release tree:
   the DMA grew from 62,027 to 81,885 cells (two op front ends) and the
   command processor from 71,134 to 93,752 (two ops and two records in each
   engine slot).
