@@ -276,6 +276,17 @@ build's parameters or at the reduced sizes given in
 - The DMA store's line queue covers 32 cycles of scratchpad read latency,
   and bank conflicts can stretch a read to about 41, so a store runs below
   16 bytes a cycle while heavy conflicts last.
+- A scratchpad bank's valid and merge flops, which drive its RAM's enables
+  and write data select, reset at the first clock edge of reset, so no RAM
+  input moves between edges when `rst_n` falls. That a request cut by reset
+  is then carried out whole or not at all rests on the order in which reset
+  arrives: the valid flop sees it through one gate, and the request fields
+  only through the slice and arbiter flops that it clears. No constraint
+  checks that order in the routed reset tree.
+- The specification starts a job in the third cycle after its descriptor's
+  last beat, or later while the DMA's scratchpad writes still wait in their
+  slice. The tests check the first case exactly (`config_at_start_sweep`)
+  and never make the second.
 - The reference model checks each job's program for ops that may run at
   once by the wait rule and touch a common scratchpad line or memory byte,
   and fails such a test. It checks one job at a time, so a training store
