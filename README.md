@@ -71,8 +71,9 @@ lines. The top module is `snr_npu_top`.
 - Scratchpad of 16 single-port banks with an XOR-folded bank hash, a
   two-entry request slice with registered ready on every port, round-robin
   grant per bank, in-order reads and read-modify-write for partial lines,
-  on the ASAP7 fakeram macros. A unit's op response waits until its writes
-  have left their slice.
+  on the ASAP7 fakeram macros, with contents kept across a reset in
+  mid-traffic. A unit's op response waits until its writes have left their
+  slice.
 - GEMM in A x B, A^T x B and A x B^T at full rate through double-buffered
   corner turns, INT8 operands with shift, 48-bit accumulation, pipelined
   requantization with saturation, flop enables tied to valid data in the
