@@ -296,8 +296,9 @@ PARAMS.small.snr_tvt.e16      := ENTRIES=16
 # (33 x 84 um) is taller than the square core of its wrapper at 40%. The
 # other runs below have more port bits than the edge of that core holds
 # (about 10 pins per um), so their cores are made larger to fit the pins.
-# The bank at 18% left global routing with 203 overflows, most of them on
-# M6, so it takes 12%.
+# The bank at 18% left global routing with 203 overflows and at 12% with
+# 356, most of them beside the pins of its 6,452 port bits, so it takes 25%
+# to shorten the wires from the pins to its two macros.
 # The fetch unit passes the scratchpad's read data straight to its outputs,
 # and detailed routing took 8.5 ps from those feedthroughs after they had
 # been repaired to the 8 ps margin, so its hold repair keeps 15 ps.
@@ -305,7 +306,7 @@ FLOW.small.snr_reset_sync := CORE_UTILIZATION=5
 FLOW.small.snr_ram_sp     := CORE_UTILIZATION=20
 FLOW.small.snr_tvt_scan   := CORE_UTILIZATION=6
 FLOW.small.snr_tvt_scan.e16 := CORE_UTILIZATION=20
-FLOW.small.snr_spad_bank  := CORE_UTILIZATION=12
+FLOW.small.snr_spad_bank  := CORE_UTILIZATION=25
 FLOW.small.snr_cp_seq     := CORE_UTILIZATION=10
 FLOW.small.snr_cp_fetch   := CORE_UTILIZATION=4 HOLD_SLACK_MARGIN=15
 FLOW.small.snr_cp_job     := CORE_UTILIZATION=25
