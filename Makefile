@@ -297,7 +297,7 @@ PARAMS.small.snr_tvt.e16      := ENTRIES=16
 # other runs below have more port bits than the edge of that core holds
 # (about 10 pins per um), so their cores are made larger to fit the pins.
 # The bank at 18% left global routing with 203 overflows and at 12% with
-# 356, most of them beside the pins of its 6,452 port bits, so it takes 25%
+# 356, most of them beside the pins of its 6,555 port bits, so it takes 25%
 # to shorten the wires from the pins to its two macros.
 # The fetch unit passes the scratchpad's read data straight to its outputs,
 # and detailed routing took 8.5 ps from those feedthroughs after they had
