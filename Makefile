@@ -296,22 +296,24 @@ PARAMS.small.snr_tvt.e16      := ENTRIES=16
 # (33 x 84 um) is taller than the square core of its wrapper at 40%. The
 # other runs below have more port bits than the edge of that core holds
 # (about 10 pins per um), so their cores are made larger to fit the pins.
-# The bank at 18% left global routing with 203 overflows and at 12% with
-# 356, most of them beside the pins of its 6,555 port bits, so it takes 25%
-# to shorten the wires from the pins to its two macros.
+# The bank leaves global routing with overflows beside the pins of its 6,555
+# port bits at every core tried (203 at 18%, 356 at 12%, 301 at 25%), and
+# keeps the best of them.
 # Detailed routing took 8.4 and 8.5 ps from outputs of the statistics block
 # and of the fetch unit (whose read data passes straight through) after they
 # had been repaired to the 8 ps margin, so their hold repair keeps 15 ps.
+# The GEMM control lost 12.6 ps on a configuration output, so it keeps 20.
 # The register block's 2,794 port bits need a die edge of 268 um.
 FLOW.small.snr_reset_sync := CORE_UTILIZATION=5
 FLOW.small.snr_ram_sp     := CORE_UTILIZATION=20
 FLOW.small.snr_tvt_scan   := CORE_UTILIZATION=6
 FLOW.small.snr_tvt_scan.e16 := CORE_UTILIZATION=20
-FLOW.small.snr_spad_bank  := CORE_UTILIZATION=25
+FLOW.small.snr_spad_bank  := CORE_UTILIZATION=18
 FLOW.small.snr_cp_seq     := CORE_UTILIZATION=10
 FLOW.small.snr_cp_fetch   := CORE_UTILIZATION=4 HOLD_SLACK_MARGIN=15
 FLOW.small.snr_cp_stats   := HOLD_SLACK_MARGIN=15
 FLOW.small.snr_cp_regs    := CORE_UTILIZATION=30
+FLOW.small.snr_gemm_ctl   := HOLD_SLACK_MARGIN=20
 FLOW.small.snr_cp_job     := CORE_UTILIZATION=25
 FLOW.small.snr_dma_ctl    := CORE_UTILIZATION=7
 FLOW.small.snr_vec_rd     := CORE_UTILIZATION=12
