@@ -302,7 +302,8 @@ PARAMS.small.snr_tvt.e16      := ENTRIES=16
 # Detailed routing took 8.4 and 8.5 ps from outputs of the statistics block
 # and of the fetch unit (whose read data passes straight through) after they
 # had been repaired to the 8 ps margin, so their hold repair keeps 15 ps.
-# The GEMM control lost 12.6 ps on a configuration output, so it keeps 20.
+# The GEMM control lost at least 12.6 ps on a configuration output, so it
+# keeps 20.
 # The register block's 2,794 port bits need a die edge of 268 um.
 FLOW.small.snr_reset_sync := CORE_UTILIZATION=5
 FLOW.small.snr_ram_sp     := CORE_UTILIZATION=20
