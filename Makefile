@@ -299,9 +299,9 @@ PARAMS.small.snr_tvt.e16      := ENTRIES=16
 # The bank leaves global routing with overflows beside the pins of its 6,555
 # port bits at every core tried (203 at 18%, 356 at 12%, 301 at 25%), and
 # keeps the best of them.
-# Detailed routing took 8.4 and 8.5 ps from outputs of the statistics block
-# and of the fetch unit (whose read data passes straight through) after they
-# had been repaired to the 8 ps margin, so their hold repair keeps 15 ps.
+# Detailed routing took at least 8.4 and 8.5 ps from outputs of the statistics
+# block and of the fetch unit (whose read data passes straight through) after
+# they had been repaired to the 8 ps margin, so their hold repair keeps 15 ps.
 # The GEMM control lost at least 12.6 ps on a configuration output, so it
 # keeps 20.
 # The register block's 2,794 port bits need a die edge of 268 um.
