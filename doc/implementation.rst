@@ -572,85 +572,81 @@ fixed after module layout), and the figure in the table above is from
 before that change.
 
 Each routed run must reach every net routed, no router DRC violation and no
-negative setup or hold slack at WC and BC. The runs that finished are below.
-Slack is in ps, and cells are counted after layout without fillers.
+negative setup or hold slack at WC and BC. The table gives every run laid
+out on the release tree with the constraints and configuration above. Slack
+is in ps, and cells are counted after layout without fillers.
 
-=========================  =======  =====  ========  ========  ========  ========  ======  =======
-run                        cells    DRC    setup WC  hold WC   setup BC  hold BC   result  minutes
-=========================  =======  =====  ========  ========  ========  ========  ======  =======
-``small.snr_reset_sync``   42       0      +1,958.5  +43.9     +2,054.1  +6.2      pass
-``small.snr_fifo``         169      0      +1,787.1  +31.3     +1,980.1  +30.0     pass
-``small.snr_rr_arb``       76       0      +963.9    +45.8     +1,090.7  +23.0     pass
-``small.snr_cp_ring``      1,164    0      +991.5    +60.8     +1,606.4  +35.6     pass
-``small.snr_cp_stats``     13,549   0      +1,187.7  +40.9     +1,657.3  +29.9     pass    58
-``small.snr_cp_fetch``     2,754    0      +809.5    +73.9     +1,022.9  +28.2     pass    25
-``small.snr_cp_ctl``       1,010    0      +845.2    +60.0     +1,035.2  +28.4     pass
-``small.snr_cp_job``       2,119    0      +266.4    +43.5     +752.3    +27.0     pass
-``small.snr_cp_ctx``       17,300   0      +328.4    +54.1     +778.4    +29.3     pass
-``small.snr_dma_agen``     2,709    0      +39.8     +53.6     +659.8    +29.2     pass    28
-``small.snr_dma_ctl``      1,681    0      +1,058.4  +61.0     +1,126.1  +27.4     pass    13
-``small.snr_ram_sp``       2,004    0      +1,716.3  +68.4     +1,819.4  +29.1     pass
-``small.snr_opt_sq``       5,737    0      +556.5    +90.1     +1,413.2  +32.9     pass    25
-``small.snr_gemm_skid``    1,409    0      +1,565.0  +40.2     +1,814.3  +4.8      pass    12
-``small.snr_cp_regs``      10,855   0      +818.6    +51.1     +1,014.1  +27.7     pass    70
-``small.snr_dma_rd``       20,652   0      +662.2    +44.9     +933.9    +28.1     pass    84
-``small.snr_spad_slice``   6,281    0      +1,306.9  +41.9     +1,696.8  +38.3     pass    26
-``small.snr_spad_fence``   5,316    0      +922.4    +55.1     +1,053.0  +27.2     pass    21
-``small.snr_pe``           2,780    0      +989.6    +44.3     +1,609.2  +28.9     pass    12
-``small.snr_requant``      8,164    0      +647.7    +40.2     +1,454.6  +16.8     pass    34
-``small.snr_gemm_walk``    2,544    0      +1,165.3  +44.9     +1,696.9  +28.7     pass    26
-``small.snr_gemm_ctl``     16,368   0      +1,035.4  +56.7     +1,106.4  +23.5     pass    83
-``small.snr_opt_mul``      7,808    0      +596.2    +92.7     +1,419.6  +39.1     pass    39
-``small.snr_gemm_acc``     2,393    0      +1,316.2  +31.9     +1,749.5  +39.9     pass    23
-``small.snr_gemm_slot``    4,418    0      +228.7    +54.6     +760.7    +27.3     pass    26
-``small.snr_corner_turn``  7,361    0      +929.6    +50.8     +1,064.2  +38.7     pass    39
-``small.snr_vec_walk``     6,041    0      +359.8    +54.6     +814.2    +35.8     pass    27
-``small.snr_tvt_scan.e16`` 12,172   0      +1,277.1  +53.6     +1,750.0  +18.3     pass    70
-``small.snr_vec_red``      13,922   0      +935.7    +38.0     +1,060.8  +25.0     pass    93
-``small.snr_tvt.e16``      24,535   0      +1,362.7  +48.9     +1,779.4  +19.1     pass    160
-``small.snr_vec_tidx``     1,311    0      +263.2    +92.4     +767.8    +36.5     pass    9
-=========================  =======  =====  ========  ========  ========  ========  ======  =======
+==========================  ======  ===  ========  =======  ========  =======  ======  =======
+run                         cells   DRC  setup WC  hold WC  setup BC  hold BC  result  minutes
+==========================  ======  ===  ========  =======  ========  =======  ======  =======
+``small.snr_cp_ring``       1,206   0    +1,081.1  +61.4    +1,651.9  +3.6     pass    3
+``small.snr_dma_ctl``       2,469   0    +1,129.6  +10.1    +1,167.6  +0.5     pass    5
+``small.snr_cp_ctl``        1,228   0    +940.4    +60.2    +1,083.0  +8.0     pass    6
+``small.snr_vec_tidx``      1,434   0    +387.2    +92.5    +825.3    +9.8     pass    4
+``small.snr_gemm_skid``     1,417   0    +1,551.1  +42.2    +1,843.0  +4.4     pass    6
+``small.snr_fifo``          179     0    +1,851.5  +31.8    +2,011.3  +10.0    pass    2
+``small.snr_reset_sync``    45      0    +1,940.4  +43.9    +2,045.3  +15.9    pass    2
+``small.snr_pe``            2,901   0    +990.3    +44.9    +1,609.0  +4.4     pass    6
+``small.snr_rr_arb``        77      0    +1,011.2  +46.3    +1,114.0  +6.0     pass    2
+``small.snr_ram_sp``        2,036   0    +1,803.5  +70.3    +1,872.5  +13.1    pass    5
+``small.snr_gemm_acc``      2,494   0    +1,315.1  +32.0    +1,756.4  +7.2     pass    7
+``small.snr_cp_fetch``      3,877   0    +917.8    +15.2    +1,074.6  +3.7     pass    13
+``small.snr_vec_red``       14,347  0    +1,104.0  +36.9    +1,156.6  +3.9     pass    24
+``small.snr_cp_job``        2,198   0    +381.7    +42.6    +808.9    +1.6     pass    6
+``small.snr_tvt.e16``       24,664  0    +1,365.8  +53.3    +1,781.1  +6.6     pass    59
+``small.snr_dma_agen``      2,797   0    +67.9     +37.8    +676.9    +4.9     pass    7
+``small.snr_opt_sq``        5,871   0    +559.2    +85.3    +1,416.4  +1.4     pass    8
+``small.snr_gemm_walk``     2,606   0    +1,165.5  +43.9    +1,696.9  +8.7     pass    5
+``small.snr_gemm_slot``     5,022   0    +389.1    +57.1    +833.5    +4.6     pass    8
+``small.snr_spad_fence``    6,709   0    +1,069.8  +59.3    +1,142.0  +4.7     pass    11
+``small.snr_spad_slice``    7,647   0    +1,310.8  +42.6    +1,726.9  +6.3     pass    18
+``small.snr_requant``       8,233   0    +649.2    +40.4    +1,451.3  +3.7     pass    11
+``small.snr_vec_walk``      6,329   0    +501.1    +61.6    +888.7    +3.5     pass    10
+``small.snr_corner_turn``   7,478   0    +1,056.1  +47.9    +1,134.8  +5.6     pass    12
+``small.snr_opt_mul``       7,926   0    +594.7    +85.1    +1,418.8  +4.8     pass    10
+``small.snr_dma_rd``        21,792  0    +853.5    +61.4    +1,040.9  +2.4     pass    41
+``small.snr_tvt_scan.e16``  12,175  0    +1,282.2  +53.9    +1,752.5  +8.3     pass    20
+==========================  ======  ===  ========  =======  ========  =======  ======  =======
 
-Every figure comes from ``make pnr-<run>`` on a machine shared with other
-builds. Unrouted nets and total negative slack were zero in every run in the
-table. The first twelve rows ran with four cores on the tree before this
-release's unit changes, and the sources of their modules have not changed
-since. Their times were not kept run by run, but the tiny ones took 7 to 15
-minutes each. The rows below them ran on the tree of this release with two
-or three cores (``SYN_CORES``). The last seven ran with two cores each, two
-runs at a time, beside eight testbench builds, so their times are long for
-their size. The GEMM and optimizer sources they take have not changed
-since.
+Every figure comes from ``make pnr-<run>`` with two router threads a run
+(``SYN_CORES=2``) and up to four runs at a time, beside testbench builds and
+the small build's synthesis. Unrouted nets and total negative slack were
+zero in every run of the table. In every run the worst hold path at BC ends
+at an output port, between +0.5 and +15.9 ps, because every output that
+leaves a flop must now change no earlier than 72.5 ps after the register
+clock. The WC hold figures are those of inputs and inner paths.
 
-The runs of ``snr_cp_stats``, ``snr_dma_agen``, ``snr_dma_ctl`` and
-``snr_spad_fence`` and the last five rows ran on the release tree, with two cores each and two or three runs at a
-time, beside testbench builds, the two whole-build syntheses and a
-large-build simulation. The other rows ran on earlier trees. Of those,
-``snr_cp_regs`` and ``snr_cp_ctx`` were laid out before the statistics set
-of the interface specification changed them, and ``snr_dma_rd`` before the
-DMA became two engines, which added the op record tag to every burst and
-changed the read path. Their
-rows stay in the table as they were measured, and they are not counted as
-passing on the release tree. Every other row's module sources are those of
-the release.
+Runs that failed with these constraints, each laid out again where a
+setting could mend it:
 
-Runs that were started and did not finish:
+* ``small.snr_dma_ctl`` stopped in CTS at the resizer's limit of hold
+  buffers (20% of the instances) with 337 inserted, before
+  ``syn/repair_limit.tcl`` raised it. It passes with the limit raised.
+* ``small.snr_cp_fetch``, ``small.snr_cp_stats`` and ``small.snr_gemm_ctl``
+  ended with one output at -0.4, -0.4 and -4.6 ps of hold at BC, because
+  detailed routing slowed paths that had been repaired to the 8 ps margin.
+  They repair to 15, 15 and 20 ps (``FLOW.<run>``). ``small.snr_cp_fetch``
+  then passes with +3.7 ps, and the other two were running again when this
+  was written.
+* ``small.snr_cp_regs`` stopped in pin placement at 40%, where its 2,794 pins
+  need a longer die edge, and is laid out at 30%.
+* ``small.snr_spad_bank`` stopped in global routing with congestion at every
+  core utilization tried: 203 overflows at 18%, 356 at 12% and 301 at 25%,
+  most of them on M6, beside the pins of its 6,555 port bits. No
+  routed run holds the bank controller, and its run keeps 18%.
 
-* ``small.snr_dma_rd`` was killed by the kernel for memory in detailed
-  routing at 5.6 GB on an earlier tree, with 1,017 violations left at 30% of
-  the first pass. On this release's tree we stopped it at 5.1 GB in the first
-  tenth of that pass, because the machine had less than 2 GB left. It passed
-  on the third attempt.
-* ``small.snr_cp_regs`` and ``small.snr_cp_seq`` were stopped for the same
-  reason in detailed routing, at 4.0 GB and 7.3 GB with three threads.
-  ``small.snr_cp_regs`` passed when run again with two.
-* On earlier trees, ``small.snr_cp_ctx`` stopped in CTS on the earlier SDC
-  (see Constraints), ``small.snr_tvt_scan`` (6,324 port bits),
-  ``small.snr_ram_sp`` (a macro taller than the core) and
-  ``small.snr_reset_sync`` stopped in floorplan, pin placement or detailed
-  placement before their core utilization was set per run, and
-  ``small.snr_cp_seq`` was stopped in floorplan when the SDC changed. The
-  first, third and fourth then passed, as the table shows.
+When this was written ``small.snr_cp_ctx``, ``small.snr_cp_regs``,
+``small.snr_cp_stats`` and ``small.snr_gemm_ctl`` were running, and
+``small.snr_dma_op``, ``small.snr_dma_wr``, ``small.snr_cp_dma_slot``,
+``small.snr_vec_hold``, ``small.snr_cp_seq``, ``small.snr_gemm_fetch``,
+``small.snr_gemm_out``, ``small.snr_opt_out``, ``small.snr_vec_mul``,
+``small.snr_vec_seq``, ``small.snr_vec_tables``, ``small.snr_vec_ctrl``,
+``small.snr_vec_look``, ``small.snr_vec_wasm``, ``small.snr_vec_norm``,
+``small.snr_stager.a2``, ``small.snr_opt_lane`` and ``small.snr_tvt_scan``
+were queued. The other runs of ``PNR_RUNS`` have not been laid out with
+these constraints. Earlier layouts with the output delays counted from the
+clock port are not counted, because they never checked the hold budget of an
+output.
 
 Hierarchical runs
 ~~~~~~~~~~~~~~~~~
@@ -857,8 +853,8 @@ address instead of the registered one failed the depth-tiled shape.
 Results
 ~~~~~~~
 
-``make gate-reset`` passed on the netlist of the small run above with the
-present macro models: all 11 control outputs were known and low through
+``make gate-reset`` passed on the small build's netlist from before the two
+DMA engines, with the present macro models: all 11 control outputs were known and low through
 reset and known for the 64 cycles after it, with ``awready``, ``wready``
 and ``arready`` high. It took 4 minutes, and its largest process reached
 12.3 GB, so it does not run beside layouts.
@@ -879,19 +875,13 @@ What was not run
 ----------------
 
 * ``make synth``, which runs both syntheses, was not run as one target.
-  ``make synth-small`` and ``make synth-large`` ran one after the other on
-  the release tree.
+  ``make synth-small`` ran on the release tree and ``make synth-large`` on
+  the tree before the bank controller's reset change.
 * The large build has not been timed flat, only with the five modules as
   Liberty models (see Synthesis).
 * ``make pnr`` as a whole target.
-* The layout runs that had not finished when this was written.
-  ``small.snr_dma_wr``, ``small.snr_cp_dma_slot`` and ``small.snr_vec_hold``
-  were running, and the queues held ``small.snr_dma_op``,
-  ``small.snr_cp_ctx``, ``small.snr_cp_regs``, ``small.snr_cp_seq``,
-  ``small.snr_dma_rd``, ``small.snr_vec_norm``, the other vector unit
-  leaves, ``small.snr_spad_bank``, ``small.snr_gemm_fetch``,
-  ``small.snr_gemm_out``, ``small.snr_opt_out``, the stager at ARRAY = 2,
-  the optimizer lane and the 64-entry overlap scan.
+* The layout runs that had not finished with the current constraints when
+  this was written (see Layout).
 * The runs over 40,000 cells: ``small.snr_vec_rd``, ``small.snr_vec_lane``,
   ``small.snr_array.a2``, ``small.snr_gemm.a2`` and the parents
   ``small.snr_dma``, ``small.snr_tvt``, ``small.snr_cp``,
