@@ -223,8 +223,8 @@ build's parameters or at the reduced sizes given in
   registered output meet the 62.5 ps hold budget that its neighbour's input
   assumes. The worst hold at BC of every run is at an output, +0.5 ps at
   the least. The version table's own logic is laid out whole at 16 entries
-  (`small.snr_tvt.e16`). The scratchpad bank controller, the one module
-  whose RTL changed for the release, failed global routing with 203 to 356
+  (`small.snr_tvt.e16`). The scratchpad bank controller, whose reset
+  changed on this tree, failed global routing with 203 to 356
   overflows beside its 6,555 pins at three core sizes, so it lies in no
   routed run. Four runs were running and 18 queued when this release was
   cut, and earlier layouts, whose outputs were counted from the clock port,
