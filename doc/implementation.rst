@@ -605,7 +605,9 @@ run                         cells   DRC  setup WC  hold WC  setup BC  hold BC  r
 ``small.snr_corner_turn``   7,478   0    +1,056.1  +47.9    +1,134.8  +5.6     pass    12
 ``small.snr_opt_mul``       7,926   0    +594.7    +85.1    +1,418.8  +4.8     pass    10
 ``small.snr_dma_rd``        21,792  0    +853.5    +61.4    +1,040.9  +2.4     pass    41
+``small.snr_cp_stats``      16,390  0    +1,180.6  +41.7    +1,654.2  +4.3     pass    22
 ``small.snr_tvt_scan.e16``  12,175  0    +1,282.2  +53.9    +1,752.5  +8.3     pass    20
+``small.snr_cp_ctx``        18,059  0    +354.4    +65.2    +810.2    +2.5     pass    29
 ==========================  ======  ===  ========  =======  ========  =======  ======  =======
 
 Every figure comes from ``make pnr-<run>`` with two router threads a run
@@ -626,8 +628,8 @@ setting could mend it:
   ended with one output at -0.4, -0.4 and -4.6 ps of hold at BC, because
   detailed routing slowed paths that had been repaired to the 8 ps margin.
   They repair to 15, 15 and 20 ps (``FLOW.<run>``). ``small.snr_cp_fetch``
-  then passes with +3.7 ps, and the other two were running again when this
-  was written.
+  and ``small.snr_cp_stats`` then pass with +3.7 and +4.3 ps, and
+  ``small.snr_gemm_ctl`` was running again when this was written.
 * ``small.snr_cp_regs`` stopped in pin placement at 40%, where its 2,794 pins
   need a longer die edge, and is laid out at 30%.
 * ``small.snr_spad_bank`` stopped in global routing with congestion at every
@@ -635,18 +637,17 @@ setting could mend it:
   most of them on M6, beside the pins of its 6,555 port bits. No
   routed run holds the bank controller, and its run keeps 18%.
 
-When this was written ``small.snr_cp_ctx``, ``small.snr_cp_regs``,
-``small.snr_cp_stats`` and ``small.snr_gemm_ctl`` were running, and
-``small.snr_dma_op``, ``small.snr_dma_wr``, ``small.snr_cp_dma_slot``,
-``small.snr_vec_hold``, ``small.snr_cp_seq``, ``small.snr_gemm_fetch``,
-``small.snr_gemm_out``, ``small.snr_opt_out``, ``small.snr_vec_mul``,
-``small.snr_vec_seq``, ``small.snr_vec_tables``, ``small.snr_vec_ctrl``,
-``small.snr_vec_look``, ``small.snr_vec_wasm``, ``small.snr_vec_norm``,
-``small.snr_stager.a2``, ``small.snr_opt_lane`` and ``small.snr_tvt_scan``
-were queued. The other runs of ``PNR_RUNS`` have not been laid out with
-these constraints. Earlier layouts with the output delays counted from the
-clock port are not counted, because they never checked the hold budget of an
-output.
+When this was written ``small.snr_cp_regs``, ``small.snr_dma_op``,
+``small.snr_dma_wr`` and ``small.snr_gemm_ctl`` were running, and
+``small.snr_cp_dma_slot``, ``small.snr_vec_hold``, ``small.snr_cp_seq``,
+``small.snr_gemm_fetch``, ``small.snr_gemm_out``, ``small.snr_opt_out``,
+``small.snr_vec_mul``, ``small.snr_vec_seq``, ``small.snr_vec_tables``,
+``small.snr_vec_ctrl``, ``small.snr_vec_look``, ``small.snr_vec_wasm``,
+``small.snr_vec_norm``, ``small.snr_stager.a2``, ``small.snr_opt_lane`` and
+``small.snr_tvt_scan`` were queued. The other runs of ``PNR_RUNS`` have not
+been laid out with these constraints. Earlier layouts with the output delays
+counted from the clock port are not counted, because they never checked the
+hold budget of an output.
 
 Hierarchical runs
 ~~~~~~~~~~~~~~~~~

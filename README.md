@@ -158,7 +158,7 @@ mutants, formal and coverage.
 | large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +637.8 ps, 4,915,727 cells, 443,883 flops, 376 macros (worst path from a GEMM configuration bit to the write enables of the B operand FIFO's macros, before buffering), on the tree before the scratchpad bank's reset change | `make synth-large` |
 | gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after (netlist before the two DMA engines) | `make gate-reset` |
 | gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 (GEMM, vector, optimizer and commit ops, 8,280 cycles; netlist before the two DMA engines) | `make gate-test` |
-| modules routed at WC and BC | every net routed, no DRC, no negative slack | 27 of 60 runs pass on the release tree with output delays counted from the register clock, worst setup +67.9 ps (`snr_dma_agen`), worst hold +0.5 ps at BC (`snr_dma_ctl`) | `make pnr-<run>` |
+| modules routed at WC and BC | every net routed, no DRC, no negative slack | 29 of 60 runs pass on the release tree with output delays counted from the register clock, worst setup +67.9 ps (`snr_dma_agen`), worst hold +0.5 ps at BC (`snr_dma_ctl`) | `make pnr-<run>` |
 
 The step figures come from the step test's own statistics samples. The
 DMA bandwidth, vector and optimizer rates are in `doc/dma.rst`,
@@ -218,7 +218,7 @@ build's parameters or at the reduced sizes given in
   the DMA grew from 62,027 to 81,885 cells (two op front ends) and the
   command processor from 71,134 to 93,752 (two ops and two records in each
   engine slot).
-- Layout: 27 of the 60 runs of `PNR_RUNS` pass on the release tree with
+- Layout: 29 of the 60 runs of `PNR_RUNS` pass on the release tree with
   the output delays counted from the register clock, which makes every
   registered output meet the 62.5 ps hold budget that its neighbour's input
   assumes. The worst hold at BC of every run is at an output, +0.5 ps at
@@ -226,7 +226,7 @@ build's parameters or at the reduced sizes given in
   (`small.snr_tvt.e16`). The scratchpad bank controller, whose reset
   changed on this tree, failed global routing with 203 to 356
   overflows beside its 6,555 pins at three core sizes, so it lies in no
-  routed run. Four runs were running and 18 queued when this release was
+  routed run. Four runs were running and 16 queued when this release was
   cut, and earlier layouts, whose outputs were counted from the clock port,
   are not counted. The runs over 40,000 cells (the array and the GEMM at
   ARRAY = 2, the vector lane, `snr_vec_rd` and every parent but the stager)
