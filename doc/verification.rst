@@ -858,7 +858,8 @@ stays in CI as ``rand_scenario_s2``.
 ``make soak SEEDS=10`` on the small build of the release tree, with the
 two DMA engines, the scratchpad bank's RAM controls reset at a clock edge
 and the model's count of preemptions, gave the results below. The
-known-failure group was empty.
+known-failure group was empty. ``make soak SEEDS=40`` on the same tree
+passed all 200 runs.
 
 =================  ====  ======
 test               runs  failed
