@@ -77,26 +77,31 @@ and utilization figures themselves come only from ``make -C dv/tb perf``.
 Results
 -------
 
-The last run was the coverage step of ``.ci/run`` (``make coverage`` with
-two coverage jobs and four build jobs on the 8-core machine), on a clean
-clone of the tree with two DMA engines and the five-unit sequencer. It took
-504 s beside two layout runs, a synthesis and the large testbench build. All
-seven benches passed and the target ended with 69 passed and 0 failed.
-Every line and branch figure meets the 90% target.
+The last run was ``make coverage`` (two coverage jobs and four build jobs
+on the 8-core machine, nothing else running) on a copy of the tree whose
+top-level benches include the large build on the macro models. The benches
+built and ran in 296 s and the whole target took 5.0 minutes. All eight
+benches passed and the target ended with 70 passed and 0 failed. Every
+line and branch figure meets the 90% target.
 
 ========  =============  ========  =============  ========
 unit      lines                    branches
 ========  =============  ========  =============  ========
-common    79 / 79        100.0%    59 / 60        98.3%
+common    82 / 82        100.0%    61 / 62        98.4%
 cp        888 / 888      100.0%    320 / 324      98.8%
 dma       529 / 529      100.0%    221 / 222      99.5%
-gemm      697 / 697      100.0%    247 / 250      98.8%
+gemm      733 / 733      100.0%    282 / 282      100.0%
 opt       405 / 405      100.0%    136 / 136      100.0%
 spad      126 / 126      100.0%    44 / 44        100.0%
 tvt       213 / 213      100.0%    86 / 88        97.7%
 vec       1096 / 1096    100.0%    379 / 380      99.7%
-total     4033 / 4033    100.0%    1492 / 1504    99.2%
+total     4072 / 4072    100.0%    1529 / 1538    99.4%
 ========  =============  ========  =============  ========
+
+Lines of a generate branch that no bench elaborates are not counted at
+all. The large build's bench adds the corner turn's banks, the macro side
+of the RAM wrappers and the output arms for two-line rows, which the small
+build does not elaborate or does not reach.
 
 All 51 rows of the cover-point list were hit, and all 139 cover statements
 in ``rtl/check``.
@@ -133,16 +138,14 @@ at the top level, because write responses do not hold back reads.
 
 The branch points not hit at this run were:
 
-* ``snr_ram_1r1w``: the write-mask arm of the macro model, which the
-  testbenches do not build.
+* ``snr_ram_1r1w``: a mask bit at zero in the flop array, because every
+  instance ties its write mask to ones.
 * ``snr_cp_job``: a job that waits in ``JOB_SETUP`` for its context, and a
   read error flag at the end of a job that reached END or COMMIT (the
   ``ERR_RD_RESP`` arm of the end check).
 * ``snr_cp_regs``: writes to ``TT_BASE0_HI`` and ``TT_BASE1_HI`` without
   byte lane 0.
 * ``snr_dma_op``: a footprint past 40 bits.
-* ``snr_gemm_out`` and ``snr_gemm_slot``: the arms for output rows of two
-  lines, which only INT32 rows of the large build need.
 * ``snr_tvt``: an absolute write request, and a request for an entry past
   the table's ``ENTRIES``. The DMA refuses absolute stores with
   ``ERR_BAD_OP`` before they reach the table, and only the reduced layout
@@ -152,10 +155,11 @@ The branch points not hit at this run were:
 What was run and what was not
 -----------------------------
 
-* The top-level bench runs its ``small`` test group. The ``perf`` group and
-  the large build are not run, because a large-build compile alone takes
-  longer than the CI budget. The two builds differ only in parameters, and
-  the scratchpad bench runs both.
+* The top-level bench runs its ``small`` test group, and the large build
+  runs its ``large`` group on the macro models (``MACROS=1``). The
+  ``perf`` group and the large build on flops are not run, because the
+  flop build's compile alone takes longer than the CI budget. The
+  scratchpad bench runs both builds.
 * The GEMM and vector benches run their small build. The GEMM bench runs its
   three default seeds.
 * Toggle coverage is not measured.

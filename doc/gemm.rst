@@ -593,7 +593,10 @@ the same cycle totals as the tree before the change (582,845, 602,226 and
 605,094 cycles in the large build). ``make -C dv/unit/gemm run BUILD=large
 MACROS=1`` passed the same three seeds with the same cycle totals again.
 Its Verilator build took 55 minutes on the shared machine, against 13
-without the macro models, so it is not part of ``make test``.
+without the macro models, so it is not part of ``make test``. The large
+top-level group runs on the same models in ``make test``
+(``make -C dv/tb run BUILD=large MACROS=1``), and every transposed GEMM
+there passes through the banked corner turn.
 
 We ran the unit testbench (small build, seed 1) on scratch copies of the
 array with one enable forced high or widened each. The checkers failed

@@ -1061,10 +1061,19 @@ The RAM wrappers put every array over 4,096 bits on an ASAP7 macro when
 ``MACROS=1`` builds the testbench with ``SNR_ASAP7`` over the project's
 macro models in ``dv/gate``, so the macro side of the wrappers runs at the
 top level as well. The build goes to its own folder
-(``BUILD_DIR/<build>-asap7``) and ``run`` takes only the tests in
-``MACRO_TESTS``. A name there that is not a test of the build's group
-fails the run. ``make test`` runs it on the small build beside the normal
-run.
+(``BUILD_DIR/<build>-asap7``). On the small build ``run`` takes only the
+tests in ``MACRO_TESTS``, and a name there that is not a test of the
+build's group fails the run. On the large build it takes the whole group.
+``make test`` runs both beside the small build's normal run.
+
+The large build's macro run is the only place in ``make test`` where the
+large build's RTL runs at the top level. Its RAM arrangement differs from
+the small build's and not only in size. The corner turn keeps its block in
+32 register-file banks (a 32 x 32 block of 16-bit elements is over 4,096
+bits), where the small build shifts a register square, and the GEMM operand
+FIFOs sit on macros. The macro models return undefined data for a read of
+the word written at the same edge, and ``snr_ram_1r1w_chk`` fails any such
+read.
 
 The small build uses two macro kinds, on these instances:
 
@@ -1098,11 +1107,30 @@ that bit of a knot value is shifted out before it reaches a result. The
 scratchpad banks were not changed on purpose, since every test reads
 through them.
 
-The macro build compiles its C++ without optimization, because its three
-tests run only about 15,000 cycles in all. ``make -C dv/tb build MACROS=1``
-took 80 s with the machine's load average near 4, and
-``make -C dv/tb run MACROS=1`` took 1.9 minutes, build included, with the
-load near 15 (3 passed).
+The large build uses three macro kinds:
+
+=======================  ==============================================
+macro                    instances
+=======================  ==============================================
+``fakeram7_256x256``     the 16 scratchpad banks (16 macros each), the
+                         exp and GELU tables of each vector lane, the
+                         reciprocal and rsqrt tables
+``fakeregfile_32x46``    the 32 corner-turn banks, the A and B operand
+                         FIFOs (twelve macros each), the vector unit's
+                         read data queue (twelve macros)
+``fakeregfile_64x64``    the GEMM output skid (two banks of nine macros)
+=======================  ==============================================
+
+The small macro build compiles its C++ without optimization, because its
+three tests run only about 15,000 cycles in all. ``make -C dv/tb build
+MACROS=1`` took 80 s with the machine's load average near 4, and ``make -C
+dv/tb run MACROS=1`` took 1.9 minutes, build included, with the load near
+15 (3 passed). The large macro build goes through the launcher of the
+coverage builds (``-O1``, and ``-O0`` for the cold half). Built at
+``-O0`` it took 85 s and its longest test (``spad_port_contention``) ran
+126 s, and through the launcher the build took 140 s and that test 29 s.
+``make -C dv/tb run BUILD=large MACROS=1`` took 3.4 minutes, build
+included, beside one other such run (16 tests and the self-test passed).
 
 Running
 -------
@@ -1111,6 +1139,7 @@ Running
 
    make -C dv/tb run BUILD=small BUILD_DIR=$PWD/build/tb
    make -C dv/tb run BUILD=small MACROS=1 BUILD_DIR=$PWD/build/tb
+   make -C dv/tb run BUILD=large MACROS=1 BUILD_DIR=$PWD/build/tb
    make -C dv/tb run BUILD=large BUILD_DIR=$PWD/build/tb
    make -C dv/tb perf BUILD_DIR=$PWD/build/tb
    make -C dv/tb selftest BUILD_DIR=$PWD/build/tb

@@ -27,6 +27,7 @@ fi
 # name, folder, module that carries the writer, extra make arguments
 benches=(
   "tb dv/tb snr_npu_top BUILD=small"
+  "tb_large dv/tb snr_npu_top BUILD=large MACROS=1"
   "cp dv/unit/cp snr_cp"
   "dma dv/unit/dma snr_dma"
   "gemm dv/unit/gemm snr_gemm BUILD=small"

@@ -10,8 +10,8 @@ jobs=${2:-2}
 mkdir -p "$out_dir"
 
 # The top-level benches take longest to build, so they start first and the
-# short ones fill the other slots. The second top-level build runs its tests
-# on the ASAP7 macro models.
+# short ones fill the other slots. The small build also runs three tests,
+# and the large build its whole group, on the ASAP7 macro models.
 benches=()
 for makefile in dv/tb/Makefile dv/unit/vec/Makefile dv/unit/gemm/Makefile dv/unit/cp/Makefile \
   dv/model/Makefile dv/py/Makefile dv/step/Makefile dv/unit/*/Makefile; do
@@ -26,7 +26,7 @@ if [ ${#benches[@]} -eq 0 ]; then
   exit 1
 fi
 if [ "${benches[0]}" = dv/tb ]; then
-  benches=(dv/tb "dv/tb MACROS=1" "${benches[@]:1}")
+  benches=(dv/tb "dv/tb BUILD=large MACROS=1" "dv/tb MACROS=1" "${benches[@]:1}")
 fi
 
 run_one() {
@@ -36,7 +36,7 @@ run_one() {
   local name=${dir#dv/}
   name=${name//\//_}
   if [ ${#args[@]} -gt 0 ]; then
-    name=${name}_$(printf '%s' "${args[*]%%=*}" | tr 'A-Z ' 'a-z_')
+    name=${name}_$(printf '%s' "${args[*]}" | tr 'A-Z =' 'a-z__')
   fi
   local log=$out_dir/$name.log
   local start=$SECONDS status=0

@@ -13,16 +13,21 @@ VERILATOR_SIM_FLAGS ?= --assert -Wall --x-assign unique --x-initial unique -O2 -
 
 # MACROS=1 builds the ASAP7 side of the RAM wrappers (SNR_ASAP7) over the
 # project's macro models in dv/gate, in a folder of its own, and run takes
-# only MACRO_TESTS. The models carry a timescale and the RTL does not, which
-# is harmless here.
-MACROS       ?= 0
-MACRO_TESTS  ?= e2e_train_infer vec_softmax vec_gelu_mse
+# only MACRO_TESTS, or the whole group where that is empty. The large build
+# runs its whole group, because only the large build puts the corner turn on
+# RAM banks and the GEMM operand FIFOs on macros. The models carry a
+# timescale and the RTL does not, which is harmless here.
+MACROS            ?= 0
+MACRO_TESTS_small := e2e_train_infer vec_softmax vec_gelu_mse
+MACRO_TESTS_large :=
+MACRO_TESTS       ?= $(MACRO_TESTS_$(BUILD))
 MACRO_MODELS := $(if $(filter 1,$(MACROS)),$(wildcard $(SNR_ROOT)/dv/gate/fake*.v))
 MACRO_FLAGS  := $(if $(filter 1,$(MACROS)),+define+SNR_ASAP7 -Wno-TIMESCALEMOD $(MACRO_MODELS))
 MACRO_SUFFIX := $(if $(filter 1,$(MACROS)),-asap7)
+VARIANT      := $(BUILD)$(MACRO_SUFFIX)
 
 TB_DIR    := $(abspath .)
-OUT       := $(BUILD_DIR)/$(BUILD)$(MACRO_SUFFIX)
+OUT       := $(BUILD_DIR)/$(VARIANT)
 BIN       := $(OUT)/obj/snr_tb
 FILELIST  := $(SNR_ROOT)/rtl/snr_npu_$(BUILD).f
 CHECKLIST := $(SNR_ROOT)/rtl/snr_npu_check.f
@@ -40,12 +45,14 @@ TB_HDRS    := $(wildcard $(TB_DIR)/*.h) $(SNR_ROOT)/sw/snr_npu_regs.h $(wildcard
               $(wildcard $(SNR_ROOT)/dv/step/*.h)
 RTL_SRCS   := $(wildcard $(SNR_ROOT)/rtl/*/*.sv) $(FILELIST) $(CHECKLIST) $(MONITOR)
 
-# The macro build runs three short tests, so its C++ is compiled without
-# optimization. The other small builds compile the generated C++ through
-# the coverage builds' launcher (-O1, and -O0 for the cold half), because
-# at -O2 the build took five times as long and the tests ran no faster.
-CXX_OPT := $(if $(filter 1,$(MACROS)),-O0,-O2)
-LAUNCHER := $(if $(filter small,$(BUILD)),$(if $(filter 1,$(MACROS)),,-MAKEFLAGS OBJCACHE=$(SNR_ROOT)/dv/coverage/compile.sh))
+# The small macro build runs three short tests, so its C++ is compiled
+# without optimization. The other small build and the large macro build
+# compile the generated C++ through the coverage builds' launcher (-O1, and
+# -O0 for the cold half). At -O2 the small build took five times as long and
+# its tests ran no faster, and at -O0 the large macro build's tests ran four
+# times slower. The large build on flops stays at -O2.
+CXX_OPT  := $(if $(filter small-asap7,$(VARIANT)),-O0,-O2)
+LAUNCHER := $(if $(filter small large-asap7,$(VARIANT)),-MAKEFLAGS OBJCACHE=$(SNR_ROOT)/dv/coverage/compile.sh)
 
 CFLAGS := $(CXX_OPT) -std=c++17 -I$(TB_DIR) -I$(SNR_ROOT)/sw -I$(SNR_ROOT)/dv/model -I$(SNR_ROOT)/dv/step \
           -DSNR_TB_ARRAY=$(call param,ARRAY) -DSNR_TB_SPAD_BYTES=$(call param,SPAD_BYTES) \

@@ -110,7 +110,7 @@ Yosys with read_slang, g++ and Python 3 with NumPy.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | model self-tests, reference-layer checks, the step program on the model, unit testbenches, top-level tests (small build), including the random programs at fixed seeds |
+| `make test` | model self-tests, reference-layer checks, the step program on the model, unit testbenches, top-level tests of the small build (the random programs at fixed seeds among them) and of the large build on the ASAP7 macro models |
 | `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make coverage` | line, branch and cover-point coverage of every testbench |
@@ -151,7 +151,7 @@ mutants, formal and coverage.
 | twenty steps of the reference layer (T = 128, D = 256) on the large-build RTL, an inference job in each step | bit for bit with the model in loss and every parameter | with two DMA engines the first 7 steps match (the run was stopped, see known issues); with one DMA unit 20 of 20 steps matched, loss down 41.6% | `make train20` |
 | random top-level programs of both classes with preemption, aborts, bus errors, configuration writes and reset, small build | every run matches the model | 50 of 50 runs (5 tests, seeds 1 to 10) | `make soak SEEDS=10` |
 | the same, large build | every run matches the model | 30 of 30 runs (5 tests, seeds 1 to 6) on the design before the two DMA engines, not run on the release tree (see known issues) | `make soak BUILD=large SEEDS=6` |
-| RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 100.0% lines, 99.2% branches, 51 of 51 cover-point rows, 139 of 139 cover statements hit | `make coverage` |
+| RTL line and branch coverage, and the test plan's cover points | 90%, every cover point | 100.0% lines, 99.4% branches, 51 of 51 cover-point rows, 139 of 139 cover statements hit (top-level groups of the small build, and of the large build on the macro models) | `make coverage` |
 | mutants | every one caught, at most two waived | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 22 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
 | small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,103.6 ps, 1,336,379 cells, 159,769 flops, 61 macros (worst path from `m_axi_arready` into the DMA control engine) | `make synth-small` |
@@ -205,8 +205,9 @@ build's parameters or at the reduced sizes given in
   build machine was never free of other work for it.
 - The vector unit's read response queue, the large build's GEMM operand
   FIFOs and its corner-turn block sit on register-file macros. Their macro
-  side is simulated in the GEMM and vector unit testbenches and in three
-  top-level tests of the small build (`MACROS=1`). Counted with its
+  side is simulated in the GEMM and vector unit testbenches, in three
+  top-level tests of the small build and in the large build's whole
+  top-level group (`MACROS=1`). Counted with its
   placement halo, the vector unit's queue saves no area over its flops. In
   the large build's synthesis one GEMM configuration bit drives the write
   enables of the B operand FIFO's macros unbuffered, and that path has the
