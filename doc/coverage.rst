@@ -81,8 +81,9 @@ The last run was ``make coverage`` (two coverage jobs and four build jobs
 on the 8-core machine, nothing else running) on a copy of the tree whose
 top-level benches include the large build on the macro models. The benches
 built and ran in 296 s and the whole target took 5.0 minutes. All eight
-benches passed and the target ended with 70 passed and 0 failed. Every
-line and branch figure meets the 90% target.
+benches passed and the target ended with 70 passed and 0 failed. The
+coverage step of ``.ci/run`` on a clean clone of the same tree gave the
+same figures in 294 s. Every line and branch figure meets the 90% target.
 
 ========  =============  ========  =============  ========
 unit      lines                    branches
