@@ -1127,8 +1127,8 @@ MACROS=1`` took 80 s with the machine's load average near 4, and ``make -C
 dv/tb run MACROS=1`` took 1.9 minutes, build included, with the load near
 15 (3 passed). The large macro build goes through the launcher of the
 coverage builds (``-O1``, and ``-O0`` for the cold half). Built at
-``-O0`` it took 85 s and its longest test (``spad_port_contention``) ran
-126 s, and through the launcher the build took 140 s and that test 29 s.
+``-O0`` it took 85 s, and through the launcher 140 s. Run alone,
+``gemm_modes`` took 46 s on the ``-O0`` build and 11 s on the other.
 ``make -C dv/tb run BUILD=large MACROS=1`` took 3.4 minutes, build
 included, beside one other such run (16 tests and the self-test passed).
 
