@@ -277,12 +277,15 @@ PNR_RUNS ?= \
 
 # The skid run takes the small build's output skid (32 entries of 285
 # bits on seven register-file macros), and the slice run the write port's
-# slice, which holds the read port's fields as well. The vector unit does
+# slice, which holds the read port's fields as well. The bank run takes the
+# write ports that the scratchpad gives every bank (2, 4, 6 and 8), so only
+# their mask and data feed its write select, as in the design. The vector unit does
 # not elaborate at one lane (snr_vec and snr_vec_red select lanes 1 and up),
 # so its reduced run takes two. The e16 runs take the version table and its
 # overlap scan at 16 of the 64 entries.
 PARAMS.small.snr_gemm_skid  := DEPTH=32 WIDTH=285
 PARAMS.small.snr_spad_slice := WRITE=1
+PARAMS.small.snr_spad_bank  := WRITE_PORTS=340
 PARAMS.small.snr_array.a2   := ARRAY=2
 PARAMS.small.snr_stager.a2  := ARRAY=2
 PARAMS.small.snr_gemm.a2    := ARRAY=2
@@ -296,14 +299,14 @@ PARAMS.small.snr_tvt.e16      := ENTRIES=16
 # (33 x 84 um) is taller than the square core of its wrapper at 40%. The
 # other runs below have more port bits than the edge of that core holds
 # (about 10 pins per um), so their cores are made larger to fit the pins.
-# The bank leaves global routing with overflows beside the pins of its 6,555
-# port bits at every core tried (203 at 18%, 356 at 12%, 301 at 25%), and
-# keeps the best of them.
+# The bank leaves global routing with overflows at every core tried, most
+# of them over a RAM macro that the macro placer puts against a die edge
+# lined with pins, and keeps the best core of them.
 # Detailed routing took at least 8.4 and 8.5 ps from outputs of the statistics
 # block and of the fetch unit (whose read data passes straight through) after
 # they had been repaired to the 8 ps margin, so their hold repair keeps 15 ps.
-# The GEMM control lost at least 12.6 ps on a configuration output, so it
-# keeps 20.
+# The GEMM control lost at least 12.6 ps on a configuration output, and the
+# register block 8 ps, so both keep 20.
 # The register block's 2,794 port bits need a die edge of 268 um.
 FLOW.small.snr_reset_sync := CORE_UTILIZATION=5
 FLOW.small.snr_ram_sp     := CORE_UTILIZATION=20
@@ -313,7 +316,7 @@ FLOW.small.snr_spad_bank  := CORE_UTILIZATION=18
 FLOW.small.snr_cp_seq     := CORE_UTILIZATION=10
 FLOW.small.snr_cp_fetch   := CORE_UTILIZATION=4 HOLD_SLACK_MARGIN=15
 FLOW.small.snr_cp_stats   := HOLD_SLACK_MARGIN=15
-FLOW.small.snr_cp_regs    := CORE_UTILIZATION=30
+FLOW.small.snr_cp_regs    := CORE_UTILIZATION=30 HOLD_SLACK_MARGIN=20
 FLOW.small.snr_gemm_ctl   := HOLD_SLACK_MARGIN=20
 FLOW.small.snr_cp_job     := CORE_UTILIZATION=25
 FLOW.small.snr_dma_ctl    := CORE_UTILIZATION=7

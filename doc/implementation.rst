@@ -608,11 +608,22 @@ run                         cells   DRC  setup WC  hold WC  setup BC  hold BC  r
 ``small.snr_cp_stats``      16,390  0    +1,180.6  +41.7    +1,654.2  +4.3     pass    22
 ``small.snr_tvt_scan.e16``  12,175  0    +1,282.2  +53.9    +1,752.5  +8.3     pass    20
 ``small.snr_cp_ctx``        18,059  0    +354.4    +65.2    +810.2    +2.5     pass    29
+``small.snr_cp_regs``       16,119  0    +939.1    +59.7    +1,087.9  +14.2    pass    58
+``small.snr_dma_op``        16,333  0    +569.1    +41.4    +1,037.3  +4.7     pass    47
+``small.snr_cp_dma_slot``   13,053  0    +1,028.8  +33.2    +1,119.6  +2.8     pass    39
+``small.snr_opt_lane``      34,321  0    +601.0    +39.0    +1,036.6  +0.9     pass    79
+``small.snr_stager.a2``     24,771  0    +425.5    +51.7    +855.5    +3.5     pass    72
+``small.snr_gemm_ctl``      16,969  0    +1,117.0  +59.3    +1,162.6  +10.3    pass    36
+``small.snr_gemm_out``      7,170   0    +404.7    +64.1    +806.9    +4.9     pass    38
+``small.snr_gemm_fetch``    17,062  0    +988.4    +37.8    +1,100.8  +9.1     pass    52
 ==========================  ======  ===  ========  =======  ========  =======  ======  =======
 
-Every figure comes from ``make pnr-<run>`` with two router threads a run
-(``SYN_CORES=2``) and up to four runs at a time, beside testbench builds and
-the small build's synthesis. Unrouted nets and total negative slack were
+Every figure comes from ``make pnr-<run>``. The first 29 rows ran with two
+router threads a run (``SYN_CORES=2``) and up to four runs at a time, beside
+testbench builds and the small build's synthesis. The last eight ran on the
+release tree with the default four threads (``SYN_CORES=4``), as ``make pnr``
+runs them, four to six runs at a time. Detailed routing of a run of 14,000
+to 34,000 cells peaked at 3.7 to 10.2 GB with four threads. Unrouted nets and total negative slack were
 zero in every run of the table. In every run the worst hold path at BC ends
 at an output port, between +0.5 and +15.9 ps, because every output that
 leaves a flop must now change no earlier than 72.5 ps after the register
@@ -626,26 +637,33 @@ setting could mend it:
   ``syn/repair_limit.tcl`` raised it. It passes with the limit raised.
 * ``small.snr_cp_fetch``, ``small.snr_cp_stats`` and ``small.snr_gemm_ctl``
   ended with one output at -0.4, -0.4 and -4.6 ps of hold at BC, because
-  detailed routing slowed paths that had been repaired to the 8 ps margin.
-  They repair to 15, 15 and 20 ps (``FLOW.<run>``). ``small.snr_cp_fetch``
-  and ``small.snr_cp_stats`` then pass with +3.7 and +4.3 ps, and
-  ``small.snr_gemm_ctl`` was running again when this was written.
+  detailed routing moved paths that had been repaired to the 8 ps margin.
+  They repair to 15, 15 and 20 ps (``FLOW.<run>``) and then pass with +3.7,
+  +4.3 and +10.3 ps.
 * ``small.snr_cp_regs`` stopped in pin placement at 40%, where its 2,794 pins
-  need a longer die edge, and is laid out at 30%.
+  need a longer die edge, and is laid out at 30%. At the 8 ps margin it then
+  ended with -0.0 ps of hold at BC on an output with four router threads. It
+  repairs to 20 ps and passes with +14.2 ps.
 * ``small.snr_spad_bank`` stopped in global routing with congestion at every
-  core utilization tried: 203 overflows at 18%, 356 at 12% and 301 at 25%,
-  most of them on M6, beside the pins of its 6,555 port bits. No
-  routed run holds the bank controller, and its run keeps 18%.
+  core utilization tried. With every port writing (the module's default)
+  there were 203 overflows at 18%, 356 at 12% and 301 at 25%. The run now
+  takes the write ports that the scratchpad gives each bank, so four ports
+  feed the write select instead of ten, and the report lists 57 congested
+  spots at 18%. With pins on M4 and M6 and on M5 and M7 it lists 24 at 18%
+  and 42 at 14%. The spots lie over the RAM macro that the macro placer puts
+  against the left die edge, where nets from the pins on that edge cross the
+  macro on the upper layers. No routed run holds the bank controller yet.
+* ``small.snr_vec_rd`` (12 register-file macros, 12% utilization) stopped in
+  global routing with 7 congested spots, over the macros that the placer
+  puts against the left and bottom die edges, as in the bank.
+* ``small.snr_dma_wr``, ``small.snr_cp_seq``, ``small.snr_tvt_scan``,
+  ``small.snr_vec_norm`` and ``small.snr_vec_wasm`` were killed in detailed
+  routing by the kernel for memory, with six runs sharing the 23 GB machine,
+  at 9.5, 12.9, 15.8, 11.8 and 10.9 GB. These stops say nothing of the
+  designs, and the runs were started again one or two at a time.
 
-When this was written ``small.snr_cp_regs``, ``small.snr_dma_op``,
-``small.snr_dma_wr`` and ``small.snr_gemm_ctl`` were running, and
-``small.snr_cp_dma_slot``, ``small.snr_vec_hold``, ``small.snr_cp_seq``,
-``small.snr_gemm_fetch``, ``small.snr_gemm_out``, ``small.snr_opt_out``,
-``small.snr_vec_mul``, ``small.snr_vec_seq``, ``small.snr_vec_tables``,
-``small.snr_vec_ctrl``, ``small.snr_vec_look``, ``small.snr_vec_wasm``,
-``small.snr_vec_norm``, ``small.snr_stager.a2``, ``small.snr_opt_lane`` and
-``small.snr_tvt_scan`` were queued. The other runs of ``PNR_RUNS`` have not
-been laid out with these constraints. Earlier layouts with the output delays
+When this was written, the runs of ``PNR_RUNS`` not in the table had not
+passed with these constraints. Earlier layouts with the output delays
 counted from the clock port are not counted, because they never checked the
 hold budget of an output.
 
@@ -864,13 +882,50 @@ and ``arready`` high. It took 4 minutes, and its largest process reached
 passed against the reference model in 8,280 cycles, as on the RTL. The
 target took 27 minutes, 24 of them for the 40 libraries and one for the
 simulation, and no process went above 1.9 GB. The object files take 6.1 GB
-of disk.
+of disk. On the release netlist (``make synth-small`` of the release tree,
+1,336,379 cells, +1,103.6 ps) it passed again, at seed 1 in 7,630 cycles.
+It took 44 minutes beside four layout runs, and the objects take 6.8 GB.
 
 To see that the build can fail, we changed one buffer on bit 564 of the
 optimizer's write request (``snr_opt_out``) into an inverter in a copy of
 the split netlist, rebuilt that module, ``snr_opt`` and the top by hand
 with the target's commands, and ran the same test. It failed at cycle
 8,121 with 69 bytes of a memory page differing from the model.
+
+Parent logic
+~~~~~~~~~~~~
+
+A unit's top module holds logic of its own beside its children, and that
+logic lies only in the parent's run. We counted the cells of each parent
+module in the release netlist of ``make synth-small``, with a script run by
+hand over the hierarchical netlist. The count includes the children that
+synthesis flattened into the parent (those below about 5,000 gates) and
+leaves out the kept ones.
+
+==================  ==========  ==================================================
+module              own cells   what it holds
+==================  ==========  ==================================================
+``snr_spad``        77,064      ten request slices and the response return of six
+                                read ports from 16 banks
+``snr_opt``         43,043      operand line FIFOs, metadata FIFOs and the op
+                                control
+``snr_tvt``         32,923      the table itself, laid out at 16 entries
+                                (``small.snr_tvt.e16``)
+``snr_array``       12,133      skew and de-skew lines and the flattened output
+                                writer
+``snr_stager``      11,539      operand walkers and corner-turn select, laid out at
+                                ARRAY = 2 (``small.snr_stager.a2``)
+``snr_vec``         9,875       the four row-scalar selects by pipeline stage
+``snr_cp``          6,183       unit dispatch and the flattened ring, job, fetch
+                                and control blocks
+``snr_dma``         4,862       table port arbiter, burst counters and the
+                                flattened control and address engines
+``snr_gemm``        0           instances and wiring only
+==================  ==========  ==================================================
+
+The scratchpad's and the optimizer's own logic are each over 40,000 cells
+and have no parameter that shrinks them, so they need a run with their
+children placed as macros (see Hierarchical runs), which has not been made.
 
 What was not run
 ----------------
@@ -883,16 +938,17 @@ What was not run
 * ``make pnr`` as a whole target.
 * The layout runs that had not finished with the current constraints when
   this was written (see Layout).
-* The runs over 40,000 cells: ``small.snr_vec_rd``, ``small.snr_vec_lane``,
+* The runs over 40,000 cells: ``small.snr_vec_lane``,
   ``small.snr_array.a2``, ``small.snr_gemm.a2`` and the parents
-  ``small.snr_dma``, ``small.snr_tvt``, ``small.snr_cp``,
+  ``small.snr_dma``, ``small.snr_tvt.hier``, ``small.snr_cp``,
   ``small.snr_spad.s16k``, ``small.snr_opt`` and ``small.snr_vec.l2``.
   No routed run therefore holds ``snr_vec_rd``, ``snr_array``, the vector
   lane or a unit's top module other than the version table at 16 entries.
-* ``make gate`` on the release netlist. ``make gate-reset`` and
-  ``make gate-test`` ran on the small netlist before the two DMA engines,
-  and the gate-level test ran one test at one seed. Neither ran beside the
-  layouts of the release.
+  The logic that each parent holds outside its kept children is below, so
+  ``make pnr`` does not yet cover every block.
+* ``make gate-reset`` on the release netlist, which ran only on the small
+  netlist before the two DMA engines. The gate-level test ran one test at
+  one seed.
 * ``dv/unit/ram`` is not among the coverage benches, so ``make coverage``
   still counts the macro arm of ``snr_ram_1r1w`` as not run.
 * Hold and the routed checks of the large build, which has no layout run.

@@ -157,8 +157,8 @@ mutants, formal and coverage.
 | small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,103.6 ps, 1,336,379 cells, 159,769 flops, 61 macros (worst path from `m_axi_arready` into the DMA control engine) | `make synth-small` |
 | large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +637.8 ps, 4,915,727 cells, 443,883 flops, 376 macros (worst path from a GEMM configuration bit to the write enables of the B operand FIFO's macros, before buffering), on the tree before the scratchpad bank's reset change | `make synth-large` |
 | gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after (netlist before the two DMA engines) | `make gate-reset` |
-| gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 (GEMM, vector, optimizer and commit ops, 8,280 cycles; netlist before the two DMA engines) | `make gate-test` |
-| modules routed at WC and BC | every net routed, no DRC, no negative slack | 29 of 60 runs pass on the release tree with output delays counted from the register clock, worst setup +67.9 ps (`snr_dma_agen`), worst hold +0.5 ps at BC (`snr_dma_ctl`) | `make pnr-<run>` |
+| gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 on the release netlist (GEMM, vector, optimizer and commit ops, 7,630 cycles) | `make gate-test` |
+| modules routed at WC and BC | every net routed, no DRC, no negative slack | 37 of 60 runs pass on the release tree with output delays counted from the register clock, worst setup +67.9 ps (`snr_dma_agen`), worst hold +0.5 ps at BC (`snr_dma_ctl`); `make pnr` does not pass yet (see known issues) | `make pnr-<run>` |
 
 The step figures come from the step test's own statistics samples. The
 DMA bandwidth, vector and optimizer rates are in `doc/dma.rst`,
@@ -219,32 +219,31 @@ build's parameters or at the reduced sizes given in
   the DMA grew from 62,027 to 81,885 cells (two op front ends) and the
   command processor from 71,134 to 93,752 (two ops and two records in each
   engine slot).
-- Layout: 29 of the 60 runs of `PNR_RUNS` pass on the release tree with
-  the output delays counted from the register clock, which makes every
-  registered output meet the 62.5 ps hold budget that its neighbour's input
-  assumes. The worst hold at BC of every run is at an output, +0.5 ps at
-  the least. The version table's own logic is laid out whole at 16 entries
-  (`small.snr_tvt.e16`). The scratchpad bank controller, whose reset
-  changed on this tree, failed global routing with 203 to 356
-  overflows beside its 6,555 pins at three core sizes, so it lies in no
-  routed run. Four runs were running and 16 queued when this release was
-  cut, and earlier layouts, whose outputs were counted from the clock port,
-  are not counted. The runs over 40,000 cells (the array and the GEMM at
-  ARRAY = 2, the vector lane, `snr_vec_rd` and every parent but the stager)
-  were not started for memory. No routed run holds `snr_vec_rd`,
-  `snr_array`, the vector lane or a unit's top module other than the version
-  table yet.
+- Layout: `make pnr` does not pass yet. 37 of the 60 runs of `PNR_RUNS`
+  pass on the release tree with the output delays counted from the register
+  clock, which makes every registered output meet the 62.5 ps hold budget
+  that its neighbour's input assumes. The worst hold at BC of every run is
+  at an output, +0.5 ps at the least. The version table's own logic is laid
+  out whole at 16 entries (`small.snr_tvt.e16`). The scratchpad bank
+  controller and `snr_vec_rd` fail global routing with congestion over RAM
+  macros that the macro placer puts against die edges lined with pins.
+  Five runs were stopped for memory when six ran at once and are being laid
+  out again. The runs over 40,000 cells (the array and the GEMM at
+  ARRAY = 2, the vector lane and every parent but the stager) were not
+  started, and the scratchpad's and optimizer's own logic (77,064 and
+  43,043 cells) needs a run with their children as macros, which has not
+  been made. `doc/implementation.rst` lists every run and each parent's
+  own logic.
 - The version table's hierarchical layout (`small.snr_tvt.hier`, with its
   overlap scan placed as a macro) stopped twice in the scan's detailed
   routing, for memory on the shared build machine. The flow's hierarchical
   method ran through the child's placement and global routing and the
   parent's synthesis, and no parent has been routed with it yet.
 - The gate-level top-level test (`make gate-test`) runs one test at one
-  seed and takes 27 minutes and 6.1 GB of disk to build. The reset check
-  from X (`make gate-reset`) needs 12.3 GB in Icarus, so it does not run
-  beside layouts. Neither check was run on the release netlist, because
-  layouts ran throughout, and the gate-level rows of the results are from
-  the small netlist before the two DMA engines.
+  seed and takes 27 to 44 minutes and 6.8 GB of disk to build. The reset
+  check from X (`make gate-reset`) needs 12.3 GB in Icarus, so it does not
+  run beside large layouts. Its row in the results is from the small
+  netlist before the two DMA engines.
 - The project's RAM macro models assume active-high enables and an
   active-high write mask. The platform's Liberty and LEF state no polarity,
   and its own Verilog models ignore the mask, so an active-low mask, which
