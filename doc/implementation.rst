@@ -616,11 +616,14 @@ run                         cells   DRC  setup WC  hold WC  setup BC  hold BC  r
 ``small.snr_gemm_ctl``      16,969  0    +1,117.0  +59.3    +1,162.6  +10.3    pass    36
 ``small.snr_gemm_out``      7,170   0    +404.7    +64.1    +806.9    +4.9     pass    38
 ``small.snr_gemm_fetch``    17,062  0    +988.4    +37.8    +1,100.8  +9.1     pass    52
+``small.snr_vec_mul``       8,146   0    +671.3    +90.7    +1,452.2  +9.1     pass    26
+``small.snr_vec_seq``       17,281  0    +491.7    +63.8    +882.7    +4.5     pass    72
+``small.snr_opt_out``       15,218  0    +1,265.8  +50.9    +1,688.1  +4.2     pass    56
 ==========================  ======  ===  ========  =======  ========  =======  ======  =======
 
 Every figure comes from ``make pnr-<run>``. The first 29 rows ran with two
 router threads a run (``SYN_CORES=2``) and up to four runs at a time, beside
-testbench builds and the small build's synthesis. The last eight ran on the
+testbench builds and the small build's synthesis. The last 11 ran on the
 release tree with the default four threads (``SYN_CORES=4``), as ``make pnr``
 runs them, four to six runs at a time. Detailed routing of a run of 14,000
 to 34,000 cells peaked at 3.7 to 10.2 GB with four threads. Unrouted nets and total negative slack were
@@ -876,7 +879,10 @@ Results
 DMA engines, with the present macro models: all 11 control outputs were known and low through
 reset and known for the 64 cycles after it, with ``awready``, ``wready``
 and ``arready`` high. It took 4 minutes, and its largest process reached
-12.3 GB, so it does not run beside layouts.
+12.3 GB, so it does not run beside layouts. It passed again on the release
+netlist, with the same 11 outputs known and the same three readies high.
+A first try beside four layouts was stopped by the kernel for memory at
+11.8 GB in the Icarus compile.
 
 ``make gate-test`` passed on the same netlist: ``e2e_train_infer`` at seed 1
 passed against the reference model in 8,280 cycles, as on the RTL. The
@@ -946,9 +952,7 @@ What was not run
   lane or a unit's top module other than the version table at 16 entries.
   The logic that each parent holds outside its kept children is below, so
   ``make pnr`` does not yet cover every block.
-* ``make gate-reset`` on the release netlist, which ran only on the small
-  netlist before the two DMA engines. The gate-level test ran one test at
-  one seed.
+* The gate-level test on more than one test and seed.
 * ``dv/unit/ram`` is not among the coverage benches, so ``make coverage``
   still counts the macro arm of ``snr_ram_1r1w`` as not run.
 * Hold and the routed checks of the large build, which has no layout run.

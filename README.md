@@ -156,9 +156,9 @@ mutants, formal and coverage.
 | formal proofs (FIFO, arbiter, scratchpad, version table, command processor) | every task passes | 22 tasks pass, proofs unbounded by k-induction or pdr | `make formal` |
 | small build, synthesis at the slow corner (WC) | no negative slack at 3,125 ps | +1,103.6 ps, 1,336,379 cells, 159,769 flops, 61 macros (worst path from `m_axi_arready` into the DMA control engine) | `make synth-small` |
 | large build, synthesis at WC, whole (five replicated modules as Liberty models) | no negative slack at 3,125 ps | +637.8 ps, 4,915,727 cells, 443,883 flops, 376 macros (worst path from a GEMM configuration bit to the write enables of the B operand FIFO's macros, before buffering), on the tree before the scratchpad bank's reset change | `make synth-large` |
-| gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after (netlist before the two DMA engines) | `make gate-reset` |
+| gate level: small netlist started from X in Icarus | every control output known in reset and after it | all 11 known, for 8 cycles of reset and 64 after, on the release netlist | `make gate-reset` |
 | gate level: one top-level test on the small netlist | passes against the model | `e2e_train_infer` passes at seed 1 on the release netlist (GEMM, vector, optimizer and commit ops, 7,630 cycles) | `make gate-test` |
-| modules routed at WC and BC | every net routed, no DRC, no negative slack | 37 of 60 runs pass on the release tree with output delays counted from the register clock, worst setup +67.9 ps (`snr_dma_agen`), worst hold +0.5 ps at BC (`snr_dma_ctl`); `make pnr` does not pass yet (see known issues) | `make pnr-<run>` |
+| modules routed at WC and BC | every net routed, no DRC, no negative slack | 40 of 60 runs pass on the release tree with output delays counted from the register clock, worst setup +67.9 ps (`snr_dma_agen`), worst hold +0.5 ps at BC (`snr_dma_ctl`); `make pnr` does not pass yet (see known issues) | `make pnr-<run>` |
 
 The step figures come from the step test's own statistics samples. The
 DMA bandwidth, vector and optimizer rates are in `doc/dma.rst`,
@@ -168,7 +168,11 @@ layout figures with what was not run in `doc/implementation.rst`.
 Layout runs module by module. `PNR_RUNS` in the Makefile lists 60 runs that
 together hold every RTL module except the top-level glue, at the small
 build's parameters or at the reduced sizes given in
-`doc/implementation.rst`.
+`doc/implementation.rst`. `make pnr` stops at the first run that fails a
+check, and `make -k pnr` lays out the rest as well and still fails at the
+end. Detailed routing of the runs of 20,000 to 35,000 cells reached 9 to 16 GB
+with the default four threads, so on a 24 GB machine they must not run side
+by side.
 
 ## Known issues
 
@@ -219,7 +223,7 @@ build's parameters or at the reduced sizes given in
   the DMA grew from 62,027 to 81,885 cells (two op front ends) and the
   command processor from 71,134 to 93,752 (two ops and two records in each
   engine slot).
-- Layout: `make pnr` does not pass yet. 37 of the 60 runs of `PNR_RUNS`
+- Layout: `make pnr` does not pass yet. 40 of the 60 runs of `PNR_RUNS`
   pass on the release tree with the output delays counted from the register
   clock, which makes every registered output meet the 62.5 ps hold budget
   that its neighbour's input assumes. The worst hold at BC of every run is
@@ -242,8 +246,7 @@ build's parameters or at the reduced sizes given in
 - The gate-level top-level test (`make gate-test`) runs one test at one
   seed and takes 27 to 44 minutes and 6.8 GB of disk to build. The reset
   check from X (`make gate-reset`) needs 12.3 GB in Icarus, so it does not
-  run beside large layouts. Its row in the results is from the small
-  netlist before the two DMA engines.
+  run beside large layouts.
 - The project's RAM macro models assume active-high enables and an
   active-high write mask. The platform's Liberty and LEF state no polarity,
   and its own Verilog models ignore the mask, so an active-low mask, which
