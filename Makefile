@@ -299,9 +299,12 @@ PARAMS.small.snr_tvt.e16      := ENTRIES=16
 # (33 x 84 um) is taller than the square core of its wrapper at 40%. The
 # other runs below have more port bits than the edge of that core holds
 # (about 10 pins per um), so their cores are made larger to fit the pins.
-# The bank leaves global routing with overflows at every core tried, most
-# of them over a RAM macro that the macro placer puts against a die edge
-# lined with pins, and keeps the best core of them.
+# The macro placer puts both RAM macros of the bank against the left die
+# edge, and nets from pins on that edge crossed them on the upper layers,
+# which overflowed global routing at every core tried. Its pins therefore
+# stay off the left and right edges, on two layers each way, with the core
+# made larger to give them edge. The vector unit's read side has the same
+# fault with its register-file macros in the lower left corner.
 # Detailed routing took at least 8.4 and 8.5 ps from outputs of the statistics
 # block and of the fetch unit (whose read data passes straight through) after
 # they had been repaired to the 8 ps margin, so their hold repair keeps 15 ps.
@@ -312,7 +315,8 @@ FLOW.small.snr_reset_sync := CORE_UTILIZATION=5
 FLOW.small.snr_ram_sp     := CORE_UTILIZATION=20
 FLOW.small.snr_tvt_scan   := CORE_UTILIZATION=6
 FLOW.small.snr_tvt_scan.e16 := CORE_UTILIZATION=20
-FLOW.small.snr_spad_bank  := CORE_UTILIZATION=18
+FLOW.small.snr_spad_bank  := CORE_UTILIZATION=14 IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" \
+  PLACE_PINS_ARGS="-exclude left:* -exclude right:*"
 FLOW.small.snr_cp_seq     := CORE_UTILIZATION=10
 FLOW.small.snr_cp_fetch   := CORE_UTILIZATION=4 HOLD_SLACK_MARGIN=15
 FLOW.small.snr_cp_stats   := HOLD_SLACK_MARGIN=15
@@ -320,7 +324,8 @@ FLOW.small.snr_cp_regs    := CORE_UTILIZATION=30 HOLD_SLACK_MARGIN=20
 FLOW.small.snr_gemm_ctl   := HOLD_SLACK_MARGIN=20
 FLOW.small.snr_cp_job     := CORE_UTILIZATION=25
 FLOW.small.snr_dma_ctl    := CORE_UTILIZATION=7
-FLOW.small.snr_vec_rd     := CORE_UTILIZATION=12
+FLOW.small.snr_vec_rd     := CORE_UTILIZATION=12 IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" \
+  PLACE_PINS_ARGS="-exclude left:* -exclude bottom:*"
 FLOW.small.snr_vec_seq    := CORE_UTILIZATION=25
 FLOW.small.snr_spad_slice := CORE_UTILIZATION=25
 FLOW.small.snr_spad_fence := CORE_UTILIZATION=12

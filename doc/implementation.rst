@@ -653,17 +653,28 @@ setting could mend it:
   takes the write ports that the scratchpad gives each bank, so four ports
   feed the write select instead of ten, and the report lists 57 congested
   spots at 18%. With pins on M4 and M6 and on M5 and M7 it lists 24 at 18%
-  and 42 at 14%. The spots lie over the RAM macro that the macro placer puts
-  against the left die edge, where nets from the pins on that edge cross the
-  macro on the upper layers. No routed run holds the bank controller yet.
+  and 42 at 14%. The spots lie over the RAM macros that the macro placer
+  puts against the left die edge, where nets from the pins on that edge
+  cross the macros on the upper layers. With the pins kept off the left and
+  right edges (``PLACE_PINS_ARGS``) at 14%, global routing ends with no
+  overflow. The run then stopped in the detailed placement that follows the
+  repair after global routing, which could not place one inserted wire
+  buffer (``DPL-0036``). No routed run holds the bank controller yet.
 * ``small.snr_vec_rd`` (12 register-file macros, 12% utilization) stopped in
   global routing with 7 congested spots, over the macros that the placer
-  puts against the left and bottom die edges, as in the bank.
+  puts against the left and bottom die edges, as in the bank. With its pins
+  kept off those two edges, global routing ends with no overflow, and
+  detailed routing was still running when this was written.
 * ``small.snr_dma_wr``, ``small.snr_cp_seq``, ``small.snr_tvt_scan``,
   ``small.snr_vec_norm`` and ``small.snr_vec_wasm`` were killed in detailed
   routing by the kernel for memory, with six runs sharing the 23 GB machine,
   at 9.5, 12.9, 15.8, 11.8 and 10.9 GB. These stops say nothing of the
-  designs, and the runs were started again one or two at a time.
+  designs. ``small.snr_dma_wr`` was started again with two other runs and
+  was in detailed routing when this was written, and the other four were
+  not started again.
+* ``small.snr_vec_hold`` was stopped by hand after 49 minutes of detailed
+  routing, at 15.7 GB with 7,007 violations left in its second pass, to
+  leave memory for the other runs.
 
 When this was written, the runs of ``PNR_RUNS`` not in the table had not
 passed with these constraints. Earlier layouts with the output delays

@@ -229,10 +229,15 @@ by side.
   that its neighbour's input assumes. The worst hold at BC of every run is
   at an output, +0.5 ps at the least. The version table's own logic is laid
   out whole at 16 entries (`small.snr_tvt.e16`). The scratchpad bank
-  controller and `snr_vec_rd` fail global routing with congestion over RAM
-  macros that the macro placer puts against die edges lined with pins.
-  Five runs were stopped for memory when six ran at once and are being laid
-  out again. The runs over 40,000 cells (the array and the GEMM at
+  controller and `snr_vec_rd` failed global routing with congestion over RAM
+  macros that the macro placer puts against die edges lined with pins. With
+  their pins kept off those edges both route globally without overflow, but
+  neither has finished: the bank stopped in the detailed placement after
+  the repair, and `snr_vec_rd` was in detailed routing.
+  Five runs (`snr_dma_wr`, `snr_cp_seq`, `snr_tvt_scan`, `snr_vec_norm`,
+  `snr_vec_wasm`) were stopped by the kernel for memory when six ran at
+  once, and `snr_vec_hold` was stopped after 49 minutes of detailed routing
+  at 15.7 GB with 7,007 violations left, so none of them has a result yet. The runs over 40,000 cells (the array and the GEMM at
   ARRAY = 2, the vector lane and every parent but the stager) were not
   started, and the scratchpad's and optimizer's own logic (77,064 and
   43,043 cells) needs a run with their children as macros, which has not
