@@ -170,9 +170,9 @@ together hold every RTL module except the top-level glue, at the small
 build's parameters or at the reduced sizes given in
 `doc/implementation.rst`. `make pnr` stops at the first run that fails a
 check, and `make -k pnr` lays out the rest as well and still fails at the
-end. Detailed routing of the runs of 20,000 to 35,000 cells reached 9 to 16 GB
-with the default four threads, so on a 24 GB machine they must not run side
-by side.
+end. Detailed routing of the runs of 20,000 to 35,000 cells reached 9 to
+16 GB with the default four threads, so on a 24 GB machine they must not
+run side by side.
 
 ## Known issues
 
@@ -237,9 +237,9 @@ by side.
   Five runs (`snr_dma_wr`, `snr_cp_seq`, `snr_tvt_scan`, `snr_vec_norm`,
   `snr_vec_wasm`) were stopped by the kernel for memory when six ran at
   once, and `snr_vec_hold` was stopped after 49 minutes of detailed routing
-  at 15.7 GB with 7,007 violations left, so none of them has a result yet. The runs over 40,000 cells (the array and the GEMM at
-  ARRAY = 2, the vector lane and every parent but the stager) were not
-  started, and the scratchpad's and optimizer's own logic (77,064 and
+  at 15.7 GB with 7,007 violations left, so none of them has a result yet.
+  The runs over 40,000 cells (the array and the GEMM at ARRAY = 2, the
+  vector lane and every parent but the stager) were not started, and the scratchpad's and optimizer's own logic (77,064 and
   43,043 cells) needs a run with their children as macros, which has not
   been made. `doc/implementation.rst` lists every run and each parent's
   own logic.
