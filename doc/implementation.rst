@@ -663,8 +663,10 @@ setting could mend it:
 * ``small.snr_vec_rd`` (12 register-file macros, 12% utilization) stopped in
   global routing with 7 congested spots, over the macros that the placer
   puts against the left and bottom die edges, as in the bank. With its pins
-  kept off those two edges, global routing ends with no overflow, and
-  detailed routing was still running when this was written.
+  kept off those two edges, global routing ends with no overflow.
+  Detailed routing was then stopped by the kernel for memory at 11.8 GB in
+  its first pass, beside another layout and a CI run, so the run has no
+  result yet.
 * ``small.snr_dma_wr``, ``small.snr_cp_seq``, ``small.snr_tvt_scan``,
   ``small.snr_vec_norm`` and ``small.snr_vec_wasm`` were killed in detailed
   routing by the kernel for memory, with six runs sharing the 23 GB machine,

@@ -233,7 +233,7 @@ run side by side.
   macros that the macro placer puts against die edges lined with pins. With
   their pins kept off those edges both route globally without overflow, but
   neither has finished: the bank stopped in the detailed placement after
-  the repair, and `snr_vec_rd` was in detailed routing.
+  the repair, and `snr_vec_rd` was stopped for memory in detailed routing.
   Five runs (`snr_dma_wr`, `snr_cp_seq`, `snr_tvt_scan`, `snr_vec_norm`,
   `snr_vec_wasm`) were stopped by the kernel for memory when six ran at
   once, and `snr_vec_hold` was stopped after 49 minutes of detailed routing
