@@ -619,11 +619,12 @@ run                         cells   DRC  setup WC  hold WC  setup BC  hold BC  r
 ``small.snr_vec_mul``       8,146   0    +671.3    +90.7    +1,452.2  +9.1     pass    26
 ``small.snr_vec_seq``       17,281  0    +491.7    +63.8    +882.7    +4.5     pass    72
 ``small.snr_opt_out``       15,218  0    +1,265.8  +50.9    +1,688.1  +4.2     pass    56
+``small.snr_dma_wr``        29,535  0    +802.1    +52.4    +1,011.6  +3.1     pass    99
 ==========================  ======  ===  ========  =======  ========  =======  ======  =======
 
 Every figure comes from ``make pnr-<run>``. The first 29 rows ran with two
 router threads a run (``SYN_CORES=2``) and up to four runs at a time, beside
-testbench builds and the small build's synthesis. The last 11 ran on the
+testbench builds and the small build's synthesis. The last 12 ran on the
 release tree with the default four threads (``SYN_CORES=4``), as ``make pnr``
 runs them, four to six runs at a time. Detailed routing of a run of 14,000
 to 34,000 cells peaked at 3.7 to 10.2 GB with four threads. Unrouted nets and total negative slack were
@@ -672,8 +673,8 @@ setting could mend it:
   routing by the kernel for memory, with six runs sharing the 23 GB machine,
   at 9.5, 12.9, 15.8, 11.8 and 10.9 GB. These stops say nothing of the
   designs. ``small.snr_dma_wr`` was started again with two other runs and
-  was in detailed routing when this was written, and the other four were
-  not started again.
+  passed (its 99 minutes include 20 minutes held stopped before detailed
+  routing), and the other four were not started again.
 * ``small.snr_vec_hold`` was stopped by hand after 49 minutes of detailed
   routing, at 15.7 GB with 7,007 violations left in its second pass, to
   leave memory for the other runs.
