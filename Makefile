@@ -281,8 +281,8 @@ PNR_RUNS ?= \
 # write ports that the scratchpad gives every bank (2, 4, 6 and 8), so only
 # their mask and data feed its write select, as in the design. The vector
 # unit does not elaborate at one lane (snr_vec and snr_vec_red select lanes
-# 1 and up), so its reduced run takes two. The e16 runs take the version table and its
-# overlap scan at 16 of the 64 entries.
+# 1 and up), so its reduced run takes two. The e16 runs take the version
+# table and its overlap scan at 16 of the 64 entries.
 PARAMS.small.snr_gemm_skid  := DEPTH=32 WIDTH=285
 PARAMS.small.snr_spad_slice := WRITE=1
 PARAMS.small.snr_spad_bank  := WRITE_PORTS=340

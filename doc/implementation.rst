@@ -626,9 +626,9 @@ Every figure comes from ``make pnr-<run>``. The first 29 rows ran with two
 router threads a run (``SYN_CORES=2``) and up to four runs at a time, beside
 testbench builds and the small build's synthesis. The last 12 ran on the
 release tree with the default four threads (``SYN_CORES=4``), as ``make pnr``
-runs them, four to six runs at a time. Detailed routing of a run of 14,000
-to 34,000 cells peaked at 3.7 to 10.2 GB with four threads. Unrouted nets and total negative slack were
-zero in every run of the table. In every run the worst hold path at BC ends
+runs them, four to six runs at a time. Detailed routing of these runs, of
+7,000 to 35,000 cells, peaked at 3.7 to 10.2 GB with four threads. Unrouted
+nets and total negative slack were zero in every run of the table. In every run the worst hold path at BC ends
 at an output port, between +0.5 and +15.9 ps, because every output that
 leaves a flop must now change no earlier than 72.5 ps after the register
 clock. The WC hold figures are those of inputs and inner paths.
@@ -964,8 +964,8 @@ What was not run
   ``small.snr_spad.s16k``, ``small.snr_opt`` and ``small.snr_vec.l2``.
   No routed run therefore holds ``snr_vec_rd``, ``snr_array``, the vector
   lane or a unit's top module other than the version table at 16 entries.
-  The logic that each parent holds outside its kept children is below, so
-  ``make pnr`` does not yet cover every block.
+  The logic that each parent holds outside its kept children is in Parent
+  logic above, so ``make pnr`` does not yet cover every block.
 * The gate-level test on more than one test and seed.
 * ``dv/unit/ram`` is not among the coverage benches, so ``make coverage``
   still counts the macro arm of ``snr_ram_1r1w`` as not run.
