@@ -239,9 +239,9 @@ run side by side.
   `snr_vec_hold` was stopped after 49 minutes of detailed routing at
   15.7 GB with 7,007 violations left, so none of them has a result yet.
   The runs over 40,000 cells (the array and the GEMM at ARRAY = 2, the
-  vector lane and every parent but the stager) were not started, and the scratchpad's and optimizer's own logic (77,064 and
-  43,043 cells) needs a run with their children as macros, which has not
-  been made. `doc/implementation.rst` lists every run and each parent's
+  vector lane and every parent but the stager) were not started, and the
+  scratchpad's and optimizer's own logic (77,064 and 43,043 cells) needs a
+  run with their children as macros, which has not been made. `doc/implementation.rst` lists every run and each parent's
   own logic.
 - The version table's hierarchical layout (`small.snr_tvt.hier`, with its
   overlap scan placed as a macro) stopped twice in the scan's detailed
